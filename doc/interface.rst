@@ -1,0 +1,1142 @@
+Ilish-L1Calo interface specification
+====================================
+
+Ilish-L1Calo is a level-1 calorimeter trigger processor. Every bunch crossing it
+receives 576 towers on 36 input links, and exactly 54 clock cycles after the
+reference point of that crossing it sends, on four object links, the twelve
+highest isolated e/γ candidates, the eight highest jets, the scalar and missing
+transverse-energy sums, the 64 region codes and the per-link bad flags of its
+16 by 16 tower core. Accepted crossings are read out of a 512-crossing pipeline
+over AXI4-Stream. The chip is configured over APB4 and timed by a 4-bit
+fast-command port.
+
+The chip has one clock (``clk``, 360 MHz) and one synchronous, active-high
+reset (``rst``). A bunch crossing occupies a slot of nine cycles. Every input is
+sampled on the rising edge of ``clk`` and every output is driven from a
+register, except ``pready`` (see `APB4 slave`_).
+
+This document states what is seen at the ports and in the registers. Cycle
+numbers are port cycles.
+
+Parameters and builds
+---------------------
+
+The top module ``il_l1calo`` has the parameters below. Two builds are shipped.
+Every number in this document is given for the full build. The reduced build
+follows the same rules with the sizes derived from its parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+     - Full build
+     - Reduced build
+   * - ``ROWS``
+     - tower rows (η) of the grid, halo included
+     - 24
+     - 6
+   * - ``COLS``
+     - tower columns (φ) of the grid, halo included
+     - 24
+     - 6
+   * - ``HALO``
+     - halo width on every side
+     - 4
+     - 2
+   * - ``PLANES``
+     - e/γ threshold planes
+     - 6
+     - 2
+   * - ``PIPE_DEPTH``
+     - readout pipeline depth in crossings
+     - 512
+     - 4
+   * - ``DERAND_EVENTS``
+     - derandomizer capacity in events of three crossings
+     - 16
+     - 4
+
+Derived sizes: the link count is ``LINKS = 3 * ROWS / 2`` (36), the core is
+``CORE = ROWS - 2 * HALO`` towers square (16), there are ``(CORE/2)^2`` regions
+and jet positions (64) and ``(ROWS/2) * (COLS/2)`` geometry-mask groups (144).
+The reduced build has one region and one jet position. In the reduced build
+planes 1 and 2 exist and the plane-enable bits and region codes of planes 3 to 6
+are unused.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - clock, 360 MHz
+   * - ``rst``
+     - in
+     - 1
+     - synchronous reset, active high
+   * - ``link_data``
+     - in
+     - 36 x 32
+     - input link words, ``link_data[L]`` for link L
+   * - ``link_valid``
+     - in
+     - 36
+     - word qualifier per link
+   * - ``link_sof``
+     - in
+     - 36
+     - start of frame per link, high with the header word
+   * - ``obj_data``
+     - out
+     - 4 x 32
+     - object link words, ``obj_data[K]`` for object link K
+   * - ``obj_valid``
+     - out
+     - 1
+     - object word qualifier, common to the four object links
+   * - ``obj_sof``
+     - out
+     - 1
+     - object start of frame, common to the four object links
+   * - ``fast_cmd``
+     - in
+     - 4
+     - fast commands: bit 0 crossing-zero, bit 1 resync, bit 2 accept, bit 3 test pulse
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 16
+     - APB4 byte address, bits 1:0 ignored
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 byte strobes
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pslverr``
+     - out
+     - 1
+     - APB4 error
+   * - ``m_axis_tdata``
+     - out
+     - 64
+     - readout stream data
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - readout stream valid
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - readout stream ready
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - last beat of an event
+   * - ``throttle``
+     - out
+     - 1
+     - derandomizer above its high-water mark
+   * - ``irq``
+     - out
+     - 1
+     - interrupt, level, active high
+
+Reset
+~~~~~
+
+While ``rst`` is sampled high, and in the cycle after, every output is at its
+idle value: ``obj_valid``, ``obj_sof``, ``obj_data``, ``m_axis_tvalid``,
+``m_axis_tlast``, ``m_axis_tdata``, ``throttle``, ``irq``, ``prdata`` and
+``pslverr`` are 0, and ``pready`` is 0 in every cycle in which ``rst`` is high.
+Link and fast-command inputs sampled while ``rst`` is high are ignored. Reset
+returns every register, configuration included, to its reset value, stops the
+slot and marks every link down. The chip has one clock domain, so there is no
+partial reset.
+
+In the first cycle after ``rst`` falls the chip accepts an APB setup phase, a
+crossing-zero on ``fast_cmd`` (which starts the slot) and a link header word
+(which is captured if it belongs to the crossing-zero's crossing). Object frames
+start once the first crossing has been processed, at t(0) + 54.
+
+Slot timing and fast commands
+-----------------------------
+
+After reset the slot is stopped. The first port cycle in which ``fast_cmd[0]``
+(crossing-zero) is sampled high starts it: that cycle is t(0), phase 0 of the
+slot of crossing 0. Phases then run 0 to 8, and t(N + 1) = t(N) + 9. The
+crossing number is 12 bits and wraps from 4095 to 0. The slot index is a 16-bit
+count of slots since the slot was first started after reset. It advances every
+slot, wraps at 65535, and is never reloaded by a crossing-zero or a restart.
+
+While the slot runs, ``fast_cmd`` is sampled at phase 0 of every slot. The
+commands sampled at t(k) belong to slot k, and the bits act independently, so
+any combination in one sample has the effect of each bit alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Command
+     - Effect when sampled at phase 0 of slot k
+   * - 0
+     - crossing-zero
+     - the crossing number of slot k becomes 0, and links that are down try to
+       align on this crossing
+   * - 1
+     - resync
+     - commits the shadow registers if a commit has been requested (see
+       `Configuration commit`_)
+   * - 2
+     - accept
+     - reads the readout window of slot k (see `Readout`_)
+   * - 3
+     - test pulse
+     - triggers pattern injection and the spy buffer where they are armed for it
+
+A crossing-zero sampled while the slot runs at a phase other than 0 is ignored,
+counted in ``CZ_IGNORED_COUNT`` and raises ``IRQ_STATUS.CZ_IGNORED``. The other
+three bits are ignored at phases other than 0. Before the slot has started,
+only crossing-zero is acted on.
+
+Restart
+~~~~~~~
+
+Software restarts the slot by writing 1 to ``CTRL.RESTART``. The request takes
+effect at the next phase 0, slot k + 1. Slots k + 1 to k + 6 keep the old phase
+but carry no crossing, so every crossing already started leaves the chip intact.
+During these six slots ``STATUS.DRAINING`` is set, crossing-zeros are ignored
+and counted, and the other fast commands act as usual. At the cycle that would
+be phase 0 of slot k + 7 the slot stops, ``STATUS.WAITING`` is set and every
+link is marked down. The next crossing-zero starts the slot again as after
+reset, as crossing 0, and the links align on it. The slot index continues from
+its value at the stop. A restart request while draining or waiting is ignored.
+
+Latency
+~~~~~~~
+
+The reference point of crossing N is t(N), phase 0 of its slot. The output
+frame of crossing N starts at exactly t(N) + 54, on all four object links, and
+its header carries the crossing number (N + 6) mod 4096, computed from N. A slot
+that carries no crossing produces no output frame. The budget below gives the
+cycle, after t(N), at which each unit delivers its last result for crossing N.
+Only the last row is a port-level requirement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Cycle after t(N)
+   * - last input word at skew 8, at the port
+     - 16
+   * - lnk_rx: CRC verdict latched, payload word w released (w = 1 to 8)
+     - 19 + w
+   * - twr_cal: calibrated payload word w
+     - 23 + w
+   * - eg_find, jet_find, esum: last region column, jet column and sums
+     - 40
+   * - obj_sort: sorted lists
+     - 49
+   * - out_fmt: frame and CRC complete
+     - 53
+   * - output header on the object links
+     - 54
+
+Link frame
+----------
+
+Each input link carries one frame per crossing, nine consecutive words with
+``link_valid`` high: a header word with ``link_sof`` high, then eight payload
+words with ``link_sof`` low. Between frames ``link_valid`` may be low.
+
+.. list-table:: Header word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:20
+     - crossing number of the frame
+   * - 19:16
+     - front-end status, carried but not interpreted
+   * - 15:0
+     - CRC-16 of the eight payload words
+
+The CRC uses the polynomial 0x1021 with initial value 0xFFFF, no reflection and
+no final inversion. It is computed over the eight payload words in order, each
+word from bit 31 down to bit 0. This equals CRC-16/CCITT-FALSE over the payload
+taken as 32 bytes, most significant byte of each word first.
+
+A payload word holds two towers of one column. Bits 15:0 hold the even row and
+bits 31:16 the odd row. Each tower is a 16-bit raw code with the EM code in its
+low byte and the HAD code in its high byte.
+
+The object links use the same framing: a header with ``obj_sof`` high, then
+eight payload words, with ``obj_valid`` high for the nine cycles. The header
+holds the output crossing number in bits 31:20, the output status in bits 19:16
+and the CRC-16 of that object link's eight payload words in bits 15:0.
+
+Geometry
+--------
+
+Towers are indexed by row η (0 to 23) and column φ (0 to 23). The core is rows
+and columns 4 to 19. The halo is the four rows or columns around the core on
+every side, and it only supplies neighbours: no object or sum is reported for a
+halo position.
+
+Link L (0 to 35) carries rows 2(L mod 12) and 2(L mod 12) + 1. Its payload word
+w (1 to 8) carries column 3(w − 1) + floor(L / 12). The 36 payload words of one
+word index therefore hold three adjacent columns. In general the link count per
+column is ``ROWS / 2`` and the column is ``3(w − 1) + floor(L / (ROWS/2))``.
+Payload words whose column is ``COLS`` or more are framed and covered by the CRC
+and are otherwise ignored (this happens in the reduced build only).
+
+.. list-table:: Derived indices
+   :header-rows: 1
+
+   * - Item
+     - Towers
+     - Index
+   * - core tower
+     - (η, φ) with 4 ≤ η, φ ≤ 19
+     - t = 16(η − 4) + (φ − 4), 0 to 255
+   * - region
+     - 2 by 2, rows 4 + 2ρ and 5 + 2ρ, columns 4 + 2κ and 5 + 2κ, ρ and κ 0 to 7
+     - r = 8ρ + κ, 0 to 63
+   * - super-tower (i, j)
+     - 2 by 2, rows 2i and 2i + 1, columns 2j and 2j + 1, i and j 0 to 11
+     - (i, j)
+   * - jet position
+     - super-tower (i, j) with 2 ≤ i, j ≤ 9
+     - p = 8(i − 2) + (j − 2), 0 to 63
+   * - geometry-mask group
+     - super-tower (i, j), halo included
+     - g = 12i + j, 0 to 143
+   * - core column
+     - φ = 4 + c
+     - c, 0 to 15
+
+Link alignment and status
+-------------------------
+
+Every link is down after reset and after a restart. A link that is down aligns
+at a crossing-zero: if, in the slot of the crossing-zero, its header arrives
+with ``link_sof`` high at t + s with s from 0 to 8, the nine words are
+consecutive with ``link_valid`` high, the header crossing number is 0 and the
+CRC is correct, the link is aligned with skew s from that crossing on, and that
+crossing is good. Otherwise it stays down until the next crossing-zero.
+
+An aligned link with skew s expects the frame of crossing N with its header at
+t(N) + s and its payload words at t(N) + s + w. The frame of crossing N is
+broken when ``link_sof`` or ``link_valid`` is low in its header cycle, when
+``link_valid`` is low in one of its payload cycles, or when ``link_sof`` is high
+in one of its payload cycles. A header with ``link_sof`` high at any other phase
+(a frame early or late) breaks the frame of the crossing whose expected frame
+window contains that cycle, and when it falls between frames it breaks the
+frame of the next crossing. A broken frame takes the link down: that crossing
+and every later crossing report the link down until it aligns again. A
+crossing-zero does not change the skew of a link that is aligned.
+
+The status of link L for crossing N is decided by its own frame, in this order
+of precedence:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Status
+     - Condition
+     - Towers of the link
+     - Counter (mon)
+   * - 4
+     - masked
+     - the link is masked in the configuration of crossing N
+     - raw code 0
+     - none
+   * - 3
+     - down
+     - the link is down, or the frame of N is broken
+     - bad
+     - ``LINK_DOWN_COUNT``
+   * - 1
+     - CRC error
+     - the CRC of the frame does not match its header
+     - bad
+     - ``LINK_CRC_COUNT``
+   * - 2
+     - crossing mismatch
+     - the header crossing number differs from N
+     - bad
+     - ``LINK_BCID_COUNT``
+   * - 0
+     - good
+     - none of the above
+     - as received
+     - none
+
+A link is bad for a crossing when its status is down, CRC error or crossing
+mismatch. A CRC error or a crossing mismatch affects that crossing only and does
+not take the link down. A masked link ignores its inputs and is taken down, so
+once it is unmasked it reports down until it aligns at a crossing-zero. Towers
+of a bad link reach every consumer as bad towers (see `Tower calibration`_),
+never partly.
+
+Pattern injection replaces the payload of the selected links in an injected
+crossing and reports those links good (see `Monitoring`_).
+
+Tower calibration
+-----------------
+
+The 8-bit code of each layer has a 3-bit exponent e (bits 7:5) and a 5-bit
+mantissa m (bits 4:0). Its linear energy is E = m when e is 0, and
+E = (32 + m) << (e − 1) otherwise, at most 4032. The layer's transverse energy is
+
+   ET = (E × k + 512) >> 10
+
+with k the 10-bit factor of the tower's row and layer (``ROW_FACTOR``), so ET is
+at most 4028. Code 0xFF is the saturation marker: that layer's ET is 4095 and the
+tower is saturated. The tower's total is ET_tower = EM ET + HAD ET (13 bits).
+
+Class coder
+~~~~~~~~~~~
+
+Each code c from 1 to 6 has a mode (electron or quiet) and a 12-bit threshold
+T_c (``CLASS_CFG``). The five band edges B_0 to B_4 and six ratio cuts R_0 to
+R_5 are 12 and 8 bits. With EM and HAD the two layer ETs:
+
+1. The band b (0 to 5) is the number of band edges B_i with EM ≥ B_i. The ratio
+   cut passes when HAD × 256 ≤ EM × R_b.
+2. If the ratio cut passes and EM ≥ T_c for at least one electron-mode code c,
+   the class is the highest such c.
+3. Otherwise, if EM + HAD < ``QUIET_BOUND``, the class is 0.
+4. Otherwise, the class is the lowest quiet-mode code c with T_c > EM + HAD, if
+   there is one.
+5. Otherwise the class is 7.
+
+Overrides
+~~~~~~~~~
+
+Each tower then has four values: the e/γ class, the e/γ EM ET with its
+saturation flag, and the tower ET (EM + HAD) with its saturation flag, set when
+either layer is saturated. The overrides apply in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - e/γ class
+     - e/γ EM ET
+     - tower ET
+   * - link bad
+     - 7
+     - 0, not saturated
+     - 0, not saturated
+   * - link masked
+     - 0
+     - 0, not saturated
+     - 0, not saturated
+   * - geometry-mask bit of the tower's group set
+     - 0
+     - 0, not saturated
+     - unchanged
+
+The geometry mask applies after the link overrides, so a masked group on a bad
+link has e/γ class 0. Jets and sums see the tower ET of a geometry-masked
+tower.
+
+e/γ identification
+------------------
+
+Each plane p (1 to ``PLANES``) has a threshold t_p, which is p in normal
+running. In self-check mode every plane uses ``PLANE_CTRL.SELFCHECK_THRESHOLD``
+and every plane is enabled, whatever ``PLANE_CTRL.ENABLE`` holds. A plane
+decodes each tower to Q (e/γ class < t_p) and E (e/γ class = t_p). A disabled
+plane produces no flags.
+
+Templates
+~~~~~~~~~
+
+A template T(η0, φ0) is the 4 by 4 block of rows η0 − 1 to η0 + 2 and columns
+φ0 − 1 to φ0 + 2. Its rows are named A to D and its columns 0 to 3, so the
+inner 2 by 2 is B1 = (η0, φ0), B2 = (η0, φ0 + 1), C1 = (η0 + 1, φ0) and
+C2 = (η0 + 1, φ0 + 1). Templates are placed at every η0 from 3 to 19 and every
+φ0 from 4 to 19 (in general from ``HALO − 1`` to ``ROWS − HALO − 1`` and from
+``HALO`` to ``COLS − HALO − 1``). A template fires in plane p when
+F = C1 · C2 · C3 · C4 · ¬D · ¬N, the evaluation function of *Isolated Electron
+Pattern Logic*, section 4.2, figure 7, with BOTTOM and RIGHT held at 0 because
+the halo supplies every neighbour::
+
+   C1 = QA0·QA1·QB0 + ¬EB1·QA1·QB0 + ¬EB1·QA1·¬EC1 + ¬EB1·QB0·¬EB2 + ¬EB1·¬EB2·¬EC1
+   C2 = QD0·QD1·QC0 + ¬EC1·QD1·QC0 + ¬EC1·QD1·¬EB1 + ¬EC1·QC0·¬EC2 + ¬EC1·¬EC2·¬EB1
+   C3 = QD3·QD2·QC3 + ¬EC2·QD2·QC3 + ¬EC2·QD2·¬EB2 + ¬EC2·QC3·¬EC1 + ¬EC2·¬EC1·¬EB2
+   C4 = QA3·QA2·QB3 + ¬EB2·QA2·QB3 + ¬EB2·QA2·¬EC2 + ¬EB2·QB3·¬EB1 + ¬EB2·¬EB1·¬EC2
+   D  = QB1·QC1 + QB1·QB2
+   N  = ¬EB1·¬QB1 + ¬EB2·¬QB2 + ¬EC1·¬QC1 + ¬EC2·¬QC2
+
+A fired template assigns its candidate to B1 when EB1 is set and to C1
+otherwise (F implies that one of them is E). An assignment to a tower outside
+the core is dropped, because the neighbouring chip makes the same assignment
+from the same towers and reports it.
+
+Regions
+~~~~~~~
+
+A region's E-flag in plane p is the OR of the plane's assignments into its four
+towers. Its Q-flag is set when its four towers have e/γ class 0. Its code is
+t_p of the highest-numbered enabled plane whose E-flag is set, otherwise 0 when
+its Q-flag is set, otherwise 7. In self-check mode the code is therefore the
+self-check threshold wherever a plane finds a candidate.
+
+The region's cluster ET (14 bits) is the sum of the e/γ EM ET of the inner
+2 by 2 of one template of the winning plane, and its saturation flag is the OR
+of those four towers' e/γ saturation flags. For the region with top-left tower
+(ηa, φa), six templates can assign into it. The first of them, in the order
+below, that fires in the winning plane and assigns into the region is used:
+
+1. T(ηa − 1, φa), through its C1
+2. T(ηa, φa), through B1 or C1
+3. T(ηa + 1, φa), through its B1
+4. T(ηa − 1, φa + 1), through its C1
+5. T(ηa, φa + 1), through B1 or C1
+6. T(ηa + 1, φa + 1), through its B1
+
+A region with code 0 or 7 has cluster ET 0 and no saturation flag. No two
+planes can give an E-flag to the same region in one crossing (plane
+exclusivity), because a tower that is E in one plane is neither Q nor E in every
+lower plane.
+
+Jets
+----
+
+Super-tower sums S(i, j) (15 bits) are the sums of the tower ET of their four
+towers. For each jet position (i, j) the window sum W(i, j) (19 bits) is the sum
+of S over i − 1 to i + 1 and j − 1 to j + 1. The position holds a jet when
+
+* S(i, j) ≥ ``JET_SEED``,
+* S(i, j) > S of (i − 1, j − 1), (i − 1, j), (i − 1, j + 1) and (i, j − 1), and
+* S(i, j) ≥ S of (i, j + 1), (i + 1, j − 1), (i + 1, j) and (i + 1, j + 1).
+
+The jet's ET is W(i, j) and its saturation flag is the OR of the tower
+saturation flags of the 36 towers of the window. Sums are never clamped, and a
+19-bit field holds every possible W.
+
+Energy sums
+-----------
+
+A core tower contributes when its tower ET is at least ``SUM_THRESHOLD``
+(13 bits). For each core column c the column sum C_c (17 bits) is the sum of
+the tower ET of its contributing towers. Then
+
+   ΣET = Σ C_c
+   Ex = Σ ((C_c × cos_c + 512) >>> 10)
+   Ey = Σ ((C_c × sin_c + 512) >>> 10)
+
+where cos_c and sin_c are the signed 12-bit factors of ``COL_FACTOR`` in units
+of 2^−10, the product is exact and >>> is an arithmetic shift (rounding toward
+minus infinity after adding 512). The rounding is applied once per column. The
+sums are saturated when any contributing tower is saturated. ΣET needs 22 bits
+and Ex and Ey 25 bits signed, and they are narrowed only in the output fields.
+
+Object selection
+----------------
+
+The e/γ candidates are the regions with codes 1 to 6, with key cluster ET. The
+jet candidates are the jet positions that hold a jet, with key jet ET. Within
+each list a higher key comes first and equal keys are ordered by the lower
+region index or jet position first. The twelve e/γ and eight jet objects are the
+first entries of the ordered lists. An unused object is a word of zeros.
+
+Object link payload
+-------------------
+
+The 32 payload words of a crossing are numbered k = 0 to 31. Word k is payload
+word (k mod 8) + 1 of object link floor(k / 8).
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Content
+   * - 0 to 11
+     - e/γ objects 0 to 11
+   * - 12 to 19
+     - jets 0 to 7
+   * - 20
+     - ΣET
+   * - 21
+     - Ex
+   * - 22
+     - Ey
+   * - 23
+     - bad flags of links 0 to 31 in bits 31:0
+   * - 24
+     - bad flags of links 32 to 35 in bits 3:0, other bits 0
+   * - 25 to 31
+     - region codes, word 25 + m holding regions 10m to 10m + 9, region 10m + n
+       in bits 3n + 2 to 3n, bits 31:30 0 (word 31 holds regions 60 to 63)
+
+.. list-table:: e/γ object word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31
+     - valid
+   * - 30:24
+     - 0
+   * - 23:21
+     - region code (1 to 6)
+   * - 20:15
+     - region index
+   * - 14
+     - saturated
+   * - 13:0
+     - cluster ET
+
+.. list-table:: Jet word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31
+     - valid
+   * - 30:26
+     - 0
+   * - 25:20
+     - jet position
+   * - 19
+     - saturated
+   * - 18:0
+     - jet ET
+
+.. list-table:: Sum words
+   :header-rows: 1
+
+   * - Bits
+     - ΣET word
+     - Ex and Ey words
+   * - 31:22
+     - 0
+     - 0
+   * - 21
+     - overflow: ΣET > 1,048,575
+     - overflow: value outside −524,288 to 524,287
+   * - 20
+     - saturated
+     - saturated
+   * - 19:0
+     - ΣET, limited to 1,048,575
+     - two's complement, limited to −524,288 and 524,287
+
+The output header status, the same on all four links, is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Meaning
+   * - 0
+     - at least one link bad in the crossing
+   * - 1
+     - a saturated or overflow bit is set somewhere in the payload
+   * - 2
+     - configuration epoch of the crossing
+   * - 3
+     - self-check mode of the crossing's configuration
+
+In the reduced build the payload layout is the same, with one region code, at
+most one e/γ object and one jet, and nine link bad flags.
+
+Configuration commit
+--------------------
+
+The committed settings are written by software into shadow registers and take
+effect only through a commit, so that every crossing is processed wholly under
+one configuration. The chip keeps two banks of committed settings and an epoch
+bit. Every crossing carries the epoch in force at its slot, and every stage
+that reads a setting for that crossing reads the bank selected by it. Both banks
+and the shadow registers reset to the same values, and the epoch resets to 0.
+
+Software writes the shadow registers, then sets ``CTRL.COMMIT_REQUEST``. From
+that write until the commit has been made, writes to shadow registers are
+refused with ``pslverr`` and counted in ``REFUSED_COUNT``, so a commit never
+takes a half-written menu. Reads of shadow registers always return the shadow.
+
+While the slot runs, a resync sampled at t(k) with ``COMMIT_REQUEST`` set
+commits when at least six slots have passed since the slot of the previous
+commit (k ≥ j + 6 for a previous commit in slot j, or no previous commit since
+the slot started). The shadow is copied into the bank not in use, the epoch
+flips for crossings k + 1 onward, ``COMMIT_REQUEST`` clears, ``COMMIT_COUNT``
+counts and ``IRQ_STATUS.COMMIT_DONE`` is set. The copy is made in cycle
+t(k) + 1, and ``COMMIT_REQUEST`` reads 0 from t(k) + 2. A shadow write whose
+access completes at t(k) + 1 or earlier is refused. A resync that comes sooner
+than six slots after the previous commit is deferred: ``DEFER_COUNT`` counts,
+``STATUS.COMMIT_DEFERRED`` is set, and the commit is made as above at slot
+j + 6, without another resync. A resync while a commit is deferred, or with
+``COMMIT_REQUEST`` clear, has no effect. The six-slot spacing guarantees that
+no crossing of the bank being overwritten is still in the chip.
+
+While the slot is stopped or waiting, setting ``COMMIT_REQUEST`` commits at
+once: the shadow is copied into both banks in the next cycle and
+``COMMIT_REQUEST`` clears. This is how the chip is configured before the first
+crossing-zero.
+
+Readout settings (``READOUT``) are taken from the bank of the accept's slot when
+the accept is sampled, so pending accepts keep the window they were accepted
+with.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Bits not listed read 0 and ignore
+writes. Writes honour ``pstrb`` per byte. An access to an address not listed
+completes with ``pslverr`` high, ignores the write and reads 0. A write to a
+read-only register completes with ``pslverr`` high and has no effect, except
+that a write to a counter clears it.
+
+Access codes: RW read and write, RO read only, W1C write 1 to clear, W1S write 1
+to set, RC read only and cleared by any write, SH shadowed (read and write,
+committed at a resync).
+
+.. list-table:: Control registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - 0x0000
+     - ``ID``
+     - 31:0
+     - RO
+     - 0x494C4331
+     - chip identifier
+   * - 0x0004
+     - ``CTRL``
+     - 0 ``COMMIT_REQUEST``, 1 ``RESTART``
+     - W1S
+     - 0
+     - commit request (reads 1 until committed), restart request (reads 0)
+   * - 0x0008
+     - ``STATUS``
+     - 0 running, 1 draining, 2 waiting, 3 commit pending, 4 commit deferred,
+       5 epoch
+     - RO
+     - 0x04
+     - slot and commit state
+   * - 0x000C
+     - ``IRQ_STATUS``
+     - 0 ``COMMIT_DONE``, 1 ``CZ_IGNORED``, 2 ``LINK_ERROR``, 3 ``SELFCHECK``,
+       4 ``DERAND_OVERFLOW``, 5 ``WINDOW_ERROR``, 6 ``SPY_DONE``, 7 ``HOT_TOWER``
+     - W1C
+     - 0
+     - sticky interrupt causes
+   * - 0x0010
+     - ``IRQ_ENABLE``
+     - 7:0
+     - RW
+     - 0
+     - ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``
+   * - 0x0014
+     - ``BCID``
+     - 11:0
+     - RO
+     - 0
+     - crossing number of the current slot
+   * - 0x0018
+     - ``SLOT_INDEX``
+     - 15:0
+     - RO
+     - 0
+     - slot index of the current slot
+   * - 0x001C
+     - ``CZ_IGNORED_COUNT``
+     - 31:0
+     - RC
+     - 0
+     - crossing-zeros ignored (off phase or while draining)
+   * - 0x0020
+     - ``DEFER_COUNT``
+     - 31:0
+     - RC
+     - 0
+     - deferred resyncs
+   * - 0x0024
+     - ``COMMIT_COUNT``
+     - 31:0
+     - RC
+     - 0
+     - commits made
+   * - 0x0028
+     - ``REFUSED_COUNT``
+     - 31:0
+     - RC
+     - 0
+     - shadow writes refused while a commit was pending
+   * - 0x002C
+     - ``SCRATCH``
+     - 31:0
+     - RW
+     - 0
+     - free for software
+
+.. list-table:: Shadow registers (access SH)
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Bits
+     - Reset
+     - Description
+   * - 0x0100 + 4(c − 1), c = 1 to 6
+     - ``CLASS_CFG[c]``
+     - 11:0 threshold T_c, 16 electron mode (1) or quiet mode (0)
+     - T_c = 16c, electron
+     - class coder code c
+   * - 0x0118
+     - ``QUIET_BOUND``
+     - 11:0
+     - 8
+     - code-0 quiet bound
+   * - 0x0120 + 4i, i = 0 to 4
+     - ``BAND_EDGE[i]``
+     - 11:0
+     - 64(i + 1)
+     - band edge B_i
+   * - 0x0140 + 4b, b = 0 to 5
+     - ``RATIO_CUT[b]``
+     - 7:0
+     - 64
+     - ratio cut R_b
+   * - 0x0160
+     - ``PLANE_CTRL``
+     - 5:0 ``ENABLE`` (bit p − 1 for plane p), 8 ``SELFCHECK``, 18:16
+       ``SELFCHECK_THRESHOLD``
+     - 0x3F, 0, 1
+     - planes and self-check mode
+   * - 0x0164
+     - ``JET_SEED``
+     - 14:0
+     - 32
+     - jet seed threshold
+   * - 0x0168
+     - ``SUM_THRESHOLD``
+     - 12:0
+     - 0
+     - sum tower threshold
+   * - 0x016C
+     - ``READOUT``
+     - 8:0 ``LATENCY`` L, 17:16 ``WINDOW`` W
+     - 100, 1
+     - readout window
+   * - 0x0170, 0x0174
+     - ``LINK_MASK[0..1]``
+     - link L in bit (L mod 32) of word floor(L / 32)
+     - 0
+     - masked links
+   * - 0x0180 + 4i, i = 0 to 4
+     - ``GEOM_MASK[i]``
+     - group g in bit (g mod 32) of word floor(g / 32)
+     - 0
+     - geometry-mask groups
+   * - 0x0200 + 4η, η = 0 to 23
+     - ``ROW_FACTOR[η]``
+     - 9:0 EM factor, 25:16 HAD factor
+     - 1023, 1023
+     - per-row ET scale
+   * - 0x0280 + 4c, c = 0 to 15
+     - ``COL_FACTOR[c]``
+     - 11:0 cos_c, 27:16 sin_c (signed)
+     - 0, 0
+     - per-column factors
+
+Readout registers (0x8000 to 0x80FF) and monitoring registers (0x1000 to
+0x7FFF) are listed in `Readout`_ and `Monitoring`_.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - software write to a shadow register and a commit
+     - the write is refused (see `Configuration commit`_)
+   * - counter increment and a clearing write
+     - the counter is cleared and the increment is counted, so it reads 1
+   * - ``IRQ_STATUS`` set by an event and cleared by a write
+     - the bit stays set
+   * - several fast-command bits in one slot
+     - each acts as if alone
+   * - ``CTRL.RESTART`` and a crossing-zero at the next phase 0
+     - the restart wins and the crossing-zero is ignored and counted
+   * - ``COMMIT_REQUEST`` written in the cycle of a resync sample
+     - the request is not yet set, so the resync has no effect
+
+Counters are 32 bits and stop at 0xFFFFFFFF.
+
+APB4 slave
+~~~~~~~~~~
+
+Every control and shadow register access completes in its first access-phase
+cycle: ``pready`` is high in the access phase (``psel`` and ``penable`` high)
+unless ``rst`` is high in that cycle. Accesses to the readout and monitoring
+ranges may take wait states. ``pslverr`` and ``prdata`` are valid in the cycle
+in which ``pready`` is high and are 0 otherwise. ``pprot`` is ignored.
+
+Readout
+-------
+
+Every crossing is written into the readout pipeline, addressed by its slot
+index modulo ``PIPE_DEPTH``: the 256 raw core tower codes, the 36 link
+statuses, the crossing number and the slot index. Towers of links whose status
+is not good are stored as 0. Injected links are stored with their pattern.
+
+An accept sampled at t(s) reads the window of slots s − L to s − L + W − 1,
+where L and W come from ``READOUT`` of the bank of slot s and W = 0 is read as
+1. The window is in error when any of its slots x does not satisfy
+4 ≤ s − x ≤ ``PIPE_DEPTH`` − 32, or did not carry a crossing (before the slot
+started, while draining or waiting). An event is produced for every accept, in
+accept order, numbered from 0 after reset (24 bits, wrapping).
+
+The derandomizer holds ``4 * DERAND_EVENTS`` crossings. An accept whose window
+does not fit in the free space is dropped: it is counted in ``RO_DROP_COUNT``,
+raises ``IRQ_STATUS.DERAND_OVERFLOW``, and the next event sent has its dropped
+flag set. Stored events are never overwritten. ``throttle`` is asserted from the
+cycle after the occupancy reaches the high-water mark and deasserted from the
+cycle after it falls to the low-water mark or below.
+
+An event is a sequence of 64-bit beats with ``m_axis_tlast`` on its last beat:
+
+.. list-table:: Event header beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:56
+     - 0xEB
+   * - 55
+     - window error (no records follow)
+   * - 54
+     - one or more earlier events dropped since the previous event sent
+   * - 53:52
+     - W
+   * - 47:32
+     - accept slot index s
+   * - 23:0
+     - event number
+
+Each slot of the window then gives one record, in increasing slot order:
+
+.. list-table:: Record
+   :header-rows: 1
+
+   * - Beat
+     - Content
+   * - 0
+     - 63:56 0xCB, 55:54 offset in the window, 51:40 crossing number, 39:24
+       slot index, 8:0 number n of nonzero towers
+   * - 1
+     - statuses of links 0 to 20, link L in bits 3L + 2 to 3L
+   * - 2
+     - statuses of links 21 to 35, link L in bits 3(L − 21) + 2 to 3(L − 21)
+   * - 3 to 6
+     - occupancy bitmap, bit b of beat 3 + q set when tower 64q + b is nonzero
+   * - 7 onward
+     - the n nonzero raw codes in increasing tower index, four per beat, the
+       m-th of a beat in bits 16m + 15 to 16m, unused lanes 0
+
+Fields not listed are 0. ``m_axis_tdata`` and ``m_axis_tlast`` are held while
+``m_axis_tvalid`` is high and ``m_axis_tready`` is low.
+
+.. list-table:: Readout registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x8000
+     - ``RO_WATERMARK``
+     - RW
+     - high 48 (bits 7:0), low 32 (bits 23:16)
+     - throttle marks in crossings
+   * - 0x8004
+     - ``RO_OCCUPANCY``
+     - RO
+     - 0
+     - crossings held in the derandomizer
+   * - 0x8008
+     - ``RO_ACCEPT_COUNT``
+     - RC
+     - 0
+     - accepts sampled
+   * - 0x800C
+     - ``RO_DROP_COUNT``
+     - RC
+     - 0
+     - events dropped
+   * - 0x8010
+     - ``RO_WINDOW_ERROR_COUNT``
+     - RC
+     - 0
+     - windows in error
+   * - 0x8014
+     - ``RO_THROTTLE_COUNT``
+     - RC
+     - 0
+     - slots with ``throttle`` high at phase 0
+
+Monitoring
+----------
+
+.. list-table:: Monitoring registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Description
+   * - 0x1000 + 16L
+     - ``LINK_CRC_COUNT[L]``
+     - RC
+     - crossings with status CRC error
+   * - 0x1004 + 16L
+     - ``LINK_BCID_COUNT[L]``
+     - RC
+     - crossings with status crossing mismatch
+   * - 0x1008 + 16L
+     - ``LINK_DOWN_COUNT[L]``
+     - RC
+     - crossings with status down
+   * - 0x100C + 16L
+     - ``LINK_STATUS[L]``
+     - RO
+     - status of the last crossing (bits 2:0) and skew (bits 11:8)
+   * - 0x1400 + 4(p − 1)
+     - ``EG_RATE[p]``
+     - RC
+     - regions with an E-flag in plane p, summed over crossings
+   * - 0x1420
+     - ``JET_RATE``
+     - RC
+     - jets found
+   * - 0x1500
+     - ``HOT_CTRL``
+     - RW
+     - 15:0 window in crossings, 31:16 hot threshold
+   * - 0x1504 + 4q, q = 0 to 7
+     - ``HOT_MAP[q]``
+     - RO
+     - hot flags of towers 32q to 32q + 31
+   * - 0x1530
+     - ``OCCUPANCY``
+     - RO
+     - nonzero core towers that are not hot, last crossing
+   * - 0x1600
+     - ``SELFCHECK_STATUS``
+     - W1C
+     - bit p − 1 set when plane p differed from plane 1 in self-check mode
+   * - 0x1604
+     - ``SELFCHECK_COUNT``
+     - RC
+     - crossings with a self-check mismatch
+   * - 0x1700
+     - ``SPY_CTRL``
+     - RW
+     - 0 arm, 2:1 trigger (0 immediate, 1 test pulse, 2 first link error), 3
+       source (0 output links, 1 input links), 15:8 input links 0 to 3 select
+       base
+   * - 0x1704
+     - ``SPY_STATUS``
+     - RO
+     - 0 armed, 1 done
+   * - 0x1800
+     - ``INJECT_CTRL``
+     - RW
+     - 0 enable, 1 mode (0 on test-pulse crossings, 1 every crossing)
+   * - 0x1804, 0x1808
+     - ``INJECT_SELECT[0..1]``
+     - RW
+     - links whose payload is replaced
+   * - 0x2000 + 4(36q + 4i + n)
+     - ``SPY_DATA``
+     - RO
+     - spy buffer, crossing q (0 to 15), frame word i (0 to 8), captured link n
+       (0 to 3)
+   * - 0x4000 + 4(36w + L)
+     - ``PATTERN[w][L]``
+     - RW
+     - injected payload word w + 1 of link L; a write while injection is
+       enabled is refused with ``pslverr``
+
+The monitoring unit is described here so that the register space is fixed.
+Its detailed behaviour (spy buffer layout, hot-tower window) is specified with
+that unit.
+
+Errors and their outcomes
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - CRC error on an aligned link
+     - link bad for that crossing, ``LINK_CRC_COUNT`` + 1, ``IRQ_STATUS.LINK_ERROR``
+   * - crossing-number mismatch
+     - link bad for that crossing, ``LINK_BCID_COUNT`` + 1, ``IRQ_STATUS.LINK_ERROR``
+   * - frame broken, misplaced, or late beyond skew 8
+     - link down and bad every crossing until it aligns at a crossing-zero,
+       ``LINK_DOWN_COUNT`` + 1 per crossing
+   * - masked link
+     - towers zero, no counters, down once unmasked until a crossing-zero
+   * - saturated layer code 0xFF
+     - layer ET 4095 with the saturation flag, carried into every sum and object
+       that includes the tower
+   * - output field overflow
+     - field limited, overflow bit set
+   * - crossing-zero off phase 0 or while draining
+     - ignored, ``CZ_IGNORED_COUNT`` + 1
+   * - resync sooner than six slots after the previous commit
+     - commit deferred, ``DEFER_COUNT`` + 1
+   * - shadow write while a commit is pending
+     - refused with ``pslverr``, ``REFUSED_COUNT`` + 1
+   * - accept window in error
+     - event with the window-error flag and no records, ``RO_WINDOW_ERROR_COUNT`` + 1
+   * - accept with the derandomizer full
+     - event dropped and counted, flagged in the next event sent
+   * - pattern write while injection is enabled
+     - refused with ``pslverr``
+   * - access to an unmapped address
+     - ``pslverr``, write ignored, read data 0
+   * - self-check mismatch
+     - sticky ``SELFCHECK_STATUS`` bit, counter, ``IRQ_STATUS.SELFCHECK``
