@@ -1,0 +1,297 @@
+Build and verification flow
+===========================
+
+The design is described by tool command files in ``rtl/``. Every target of the
+top-level ``Makefile`` runs from the repository root, reads those files and
+writes its output to its own folder under ``build/``, which is not tracked.
+``make clean`` removes ``build/``.
+
+Source lists
+------------
+
+The command files are read unchanged by Verilator (``-f``), slang (``-f``) and
+Yosys ``read_slang`` (``-f``). Paths in them are relative to the repository
+root, comments start with ``//``, and a listed file that does not exist stops
+every target that reads the list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``rtl/il_l1calo.f``
+     - design sources in compile order: package, interfaces, library
+       wrappers, units, top
+   * - ``rtl/il_l1calo_chk.f``
+     - bound checker modules and their ``bind`` statements
+   * - ``rtl/build_full.f``
+     - ``rtl/il_l1calo.f`` and the top name, for the full build
+   * - ``rtl/build_formal.f``
+     - the same as ``rtl/build_full.f`` with the parameter overrides of the
+       reduced build
+
+A testbench includes ``rtl/il_l1calo.f`` (or single RTL files) and, if it
+wants the checkers, ``rtl/il_l1calo_chk.f``. It does not include a
+``build_*.f`` file, because those name ``il_l1calo`` as the top.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+     - Output
+   * - ``make lint``
+     - ``scripts/lint.sh``: ``verilator --lint-only -Wall`` and ``slang`` on
+       the full and the reduced build, checkers included
+     - ``build/lint``
+   * - ``make elab``
+     - ``scripts/elab.sh``: a slang driver check, then Yosys ``read_slang``,
+       ``hierarchy -check``, ``proc`` and ``check -assert`` on both builds
+     - ``build/elab``
+   * - ``make test``
+     - ``scripts/run_tests.py``: every unit testbench and every top-level test
+       with Verilator
+     - ``build/test``
+   * - ``make test-<unit>``
+     - the testbench in ``dv/unit/<unit>`` alone
+     - ``build/test``
+   * - ``make formal``
+     - ``scripts/formal.sh``: SymbiYosys on every ``dv/formal/*.sby``
+     - ``build/formal``
+   * - ``make mutants``
+     - ``scripts/mutants.py --outdir build/mutants``
+     - ``build/mutants``
+   * - ``make mutants-ci``
+     - ``scripts/mutants.py`` on the units whose testbench passed in the last
+       ``make test``
+     - ``build/mutants``
+   * - ``make synth``, ``make pnr``
+     - ``syn/synth.sh`` and ``syn/pnr.sh``
+     - set by the scripts
+   * - ``make model``
+     - ``make -C dv/murphi``
+     - set by ``dv/murphi``
+   * - ``make coverage``
+     - nothing yet, the target fails with a message
+     -
+   * - ``make ci``
+     - lint, test, elab and mutants-ci
+     - as above
+
+A target whose script, input folder or tool is missing fails with a message
+that names it. ``make formal`` fails when there is no ``.sby`` file. ``make
+mutants-ci`` without ``scripts/mutants.py`` prints that no mutant table exists
+yet as long as ``dv/mutants/`` is empty, and fails once it holds a table.
+``make mutants-ci`` passes the unit names with ``--units``.
+
+The number of parallel jobs is ``JOBS`` (default: the number of cores, at most
+4). Yosys and SymbiYosys run with ``TMPDIR=/tmp``.
+
+Lint
+----
+
+Both tools must report nothing. Verilator reads ``lint/verilator.vlt`` and
+slang reads ``lint/slang.toml`` when they exist. Every waiver carries its
+reason, either on the line before it in the waiver file or next to a
+``/* verilator lint_off RULE */`` in the RTL. The logs are
+``build/lint/<build>_verilator.log`` and ``build/lint/<build>_slang.log``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Waiver
+     - Scope
+     - Reason
+   * - ``UNUSEDPARAM``
+     - ``rtl/il_pkg.sv``
+     - the package constants are shared, and no build uses all of them
+
+Elaboration
+-----------
+
+The full build is elaborated as synthesis sees it. ``read_slang`` defines
+``SYNTHESIS``, so ``il_clock_gate`` instantiates the ASAP7 cell
+``ICGx1_ASAP7_75t_R``, which is read as a black box from
+``$FLOW_HOME/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib``.
+The reduced build is elaborated with ``--no-synthesis-define``, as simulation
+and the proofs see it, so the clock gate is its latch model.
+
+The target fails on a missing module, on any problem reported by ``check
+-assert`` (combinational loop, undriven wire, conflicting drivers) and on any
+latch outside ``il_clock_gate``. ``read_slang`` reads a variable that is never
+assigned as a constant X, where ``check`` cannot see it, so slang is run first
+with ``-Wunassigned-variable`` and ``-Wundriven-net`` and must report nothing.
+A variable whose bits are only partly driven is not found by either check. It is
+reported by the Verilator ``UNDRIVEN`` warning in ``make lint``.
+
+The summary gives, for each build, the cells after ``proc``, the flip-flop
+cells, the memory bits, the clock-gate cells and latches, and the result of the
+checks. Logs and statistics are in ``build/elab``.
+
+Tests
+-----
+
+Discovery
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test id
+     - Source
+     - Top module
+     - Plusargs
+   * - ``unit/<name>``
+     - ``dv/unit/<name>/tb.f``
+     - ``tb_<name>``
+     -
+   * - ``top/<test>``
+     - one line of ``dv/tb/tests.list``, built from ``dv/tb/tb.f``
+     - ``tb_l1calo``
+     - ``+test=<test>``
+
+``dv/tb/tests.list`` holds one test name per line. Blank lines and text after
+``#`` are ignored. Each testbench is built once, even when several tests use
+it.
+
+Build and run
+~~~~~~~~~~~~~
+
+Each testbench is built by
+
+.. code-block:: none
+
+   verilator --binary --timing --assert --x-assign unique --x-initial unique
+             --timescale 1ns/1ps -Wno-fatal -f <tb.f> --top-module <top>
+             --build-jobs <JOBS>
+
+and run from its own folder with ``+verilator+rand+reset+2`` and
+``+verilator+seed+<SEED>`` (``SEED`` defaults to 1). ``--timescale`` applies
+only to modules without their own time unit. Lint warnings do not stop a test
+build. The testbenches are not part of ``make lint``.
+
+When ``gen.sh`` exists beside the testbench's command file
+(``dv/unit/<name>/gen.sh`` or ``dv/tb/gen.sh``), the runner first executes
+``bash <gen.sh> <name> <folder>`` from the repository root with
+``PYTHONPATH=dv/model``, so that the script can call ``python3 -m
+ilmodel.gen``, and then passes the folder to the simulation as
+``+casedir=<folder>`` (an absolute path).
+
+A test passes only when its log has a line starting with ``TEST PASSED``, does
+not contain ``TEST FAILED``, has no line starting with ``%Error`` or
+``%Fatal``, and the simulation exits with code 0. A failed build or generator step, a crash and a
+wall-clock time-out (900 s per build, 300 s per run) are failures. The cycle
+watchdog is part of each testbench.
+
+Selecting tests
+~~~~~~~~~~~~~~~
+
+.. code-block:: none
+
+   make test                          every test
+   make test TESTS="lib top/smoke"    by id or by name, shell wildcards allowed
+   make test-lib                      the unit testbench dv/unit/lib
+   make test SEED=5 JOBS=2
+
+A name that matches no test is an error.
+
+Known failures
+~~~~~~~~~~~~~~
+
+``dv/known_failures.txt`` lists failing tests that stay in the suite, one test
+id per line followed by ``#`` and the reason::
+
+   top/<test>  # <reason>
+
+A listed test still runs. Its failure is reported as a known failure and does
+not fail ``make test``. A listed test that passes is reported so that its line
+can be removed. A line without a reason is an error.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Content
+   * - ``build/test/bin/<top module>/``
+     - Verilator output and ``build.log``
+   * - ``build/test/<id>/``
+     - ``run.log``, ``command``, and ``gen.log`` and ``cases/`` when the
+       test has a generator
+   * - ``build/test/results.tsv``
+     - one line per test with status, time, reason and known-failure reason
+   * - ``build/test/passed_units.txt``
+     - unit testbenches that passed and are not listed as known failures
+   * - ``build/test/summary.txt``
+     - the closing line
+
+The runner ends with the line ``test: N passed, N failed``, in which known
+failures count as failed, and exits with a non-zero code when a failure is not
+listed.
+
+Formal
+------
+
+``make formal`` runs ``sby -f --prefix build/formal/<name> dv/formal/<name>.sby``
+from the repository root, so ``[files]`` entries are relative to the root. A
+proof that lists ``rtl`` under ``[files]`` can read
+``read_slang --no-synthesis-define -f rtl/build_formal.f`` in its script. A
+proof that includes a gated clock needs ``multiclock on``. Every task must end
+in ``PASS``. Logs are ``build/formal/<name>.log``.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs ``make``, ``g++``, ``python3``, Verilator and Yosys from
+the Debian archive when they are missing, and NumPy from PyPI. slang, the
+``read_slang`` plugin and the ASAP7 platform of OpenROAD-flow-scripts have no
+package, and the script stops when one of them is missing. It then runs ``make
+ci``, which runs every step even after a failure, prints which steps failed and
+ends with the test line. ``make mutants-ci`` is skipped, and counted as
+failed, when ``make test`` failed.
+
+Library wrappers
+----------------
+
+RAMs and clock gates are used only through the wrappers in ``rtl/lib``. The
+RAMs are plain arrays written in an ``always_ff`` without reset, so that the
+synthesis flow can map an array of more than 4,096 bits to the platform RAM
+macro. The macros have no write mask, so neither do the wrappers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameters
+     - Ports
+   * - ``il_ram_1p``
+     - ``WIDTH``, ``DEPTH``
+     - ``clk``, ``enable``, ``write_enable``, ``address``, ``write_data``,
+       ``read_data``
+   * - ``il_ram_1r1w``
+     - ``WIDTH``, ``DEPTH``
+     - ``clk``, ``write_enable``, ``write_address``, ``write_data``,
+       ``read_enable``, ``read_address``, ``read_data``
+   * - ``il_clock_gate``
+     -
+     - ``clk``, ``enable``, ``test_enable``, ``gated_clk``
+
+The address width is ``$clog2(DEPTH)``, and 1 when ``DEPTH`` is 1. Read data
+appears one cycle after a read (``enable`` high and ``write_enable`` low on
+``il_ram_1p``, ``read_enable`` high on ``il_ram_1r1w``) and holds until the next
+read. A write to ``il_ram_1p`` leaves its read data unchanged. A read and a
+write of the same address of ``il_ram_1r1w`` in one cycle return the old word.
+
+``il_clock_gate`` passes the clock when ``enable`` or ``test_enable`` was high
+at the end of the low phase. Its simulation model latches the enable while
+``clk`` is low. The checker ``il_lib_chk`` is bound to both RAMs and asserts
+that an enabled address has no unknown bits and is below ``DEPTH``. Verilator
+is a two-state simulator and replaces unknown values by random ones, so the
+unknown-bits assertion cannot fail in ``make test``. The
+testbench ``dv/unit/lib`` compares both RAMs with a reference array under
+random traffic and counts the gated clock edges.

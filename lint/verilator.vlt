@@ -1,0 +1,4 @@
+`verilator_config
+
+// package constants are shared by all units and no single build uses every one
+lint_off -rule UNUSEDPARAM -file "*rtl/il_pkg.sv"

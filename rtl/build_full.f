@@ -1,0 +1,2 @@
+-f rtl/il_l1calo.f
+--top il_l1calo

@@ -1,0 +1,22 @@
+// package
+rtl/il_pkg.sv
+
+// interfaces
+rtl/if/il_cfg_if.sv
+rtl/if/il_reg_if.sv
+rtl/if/il_inject_if.sv
+rtl/if/il_slot_if.sv
+rtl/if/il_twr_if.sv
+rtl/if/il_col_if.sv
+rtl/if/il_eg_if.sv
+rtl/if/il_jet_if.sv
+rtl/if/il_sum_if.sv
+rtl/if/il_obj_if.sv
+
+// library
+rtl/lib/il_ram_1p.sv
+rtl/lib/il_ram_1r1w.sv
+rtl/lib/il_clock_gate.sv
+
+// top
+rtl/il_l1calo.sv

@@ -1,0 +1,2 @@
+// library
+rtl/lib/il_lib_chk.sv

@@ -1,0 +1,27 @@
+module il_ram_1p #(
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned DEPTH = 16,
+    localparam int unsigned ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic                  clk,
+    input  logic                  enable,
+    input  logic                  write_enable,
+    input  logic [ADDR_WIDTH-1:0] address,
+    input  logic [     WIDTH-1:0] write_data,
+    output logic [     WIDTH-1:0] read_data
+);
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  // a write leaves read data unchanged
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      if (write_enable) begin
+        mem[address] <= write_data;
+      end else begin
+        read_data <= mem[address];
+      end
+    end
+  end
+
+endmodule

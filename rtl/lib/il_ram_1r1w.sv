@@ -1,0 +1,27 @@
+module il_ram_1r1w #(
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned DEPTH = 16,
+    localparam int unsigned ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic                  clk,
+    input  logic                  write_enable,
+    input  logic [ADDR_WIDTH-1:0] write_address,
+    input  logic [     WIDTH-1:0] write_data,
+    input  logic                  read_enable,
+    input  logic [ADDR_WIDTH-1:0] read_address,
+    output logic [     WIDTH-1:0] read_data
+);
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  // a read of the address being written returns the old word
+  always_ff @(posedge clk) begin
+    if (write_enable) begin
+      mem[write_address] <= write_data;
+    end
+    if (read_enable) begin
+      read_data <= mem[read_address];
+    end
+  end
+
+endmodule

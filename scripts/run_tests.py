@@ -1,0 +1,304 @@
+#!/usr/bin/env python3
+"""Build and run the unit testbenches and the top-level tests with Verilator."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from dataclasses import dataclass, field
+from pathlib import Path
+
+ROOT = Path(__file__).absolute().parent.parent
+OUT = ROOT / "build" / "test"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+TOP_DIR = ROOT / "dv" / "tb"
+TOP_LIST = TOP_DIR / "tests.list"
+NAME = re.compile(r"^[A-Za-z0-9_]+$")
+
+VERILATOR_FLAGS = [
+    "--binary",
+    "--timing",
+    "--assert",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "--timescale", "1ns/1ps",
+    "-Wno-fatal",
+]
+
+
+@dataclass
+class Bench:
+    name: str
+    top: str
+    command_file: Path
+    generator: Path
+    build_dir: Path
+    error: str = ""
+
+
+@dataclass
+class Test:
+    ident: str
+    bench: Bench
+    plusargs: list
+    run_dir: Path
+    status: str = "not run"
+    reason: str = ""
+    seconds: float = 0.0
+    known: str = ""
+
+
+@dataclass
+class Plan:
+    benches: dict = field(default_factory=dict)
+    tests: list = field(default_factory=list)
+    notes: list = field(default_factory=list)
+
+
+def discover():
+    plan = Plan()
+    for command_file in sorted((ROOT / "dv" / "unit").glob("*/tb.f")):
+        name = command_file.parent.name
+        bench = Bench(f"tb_{name}", f"tb_{name}", command_file, command_file.parent / "gen.sh",
+                      OUT / "bin" / f"tb_{name}")
+        plan.benches[bench.name] = bench
+        plan.tests.append(Test(f"unit/{name}", bench, [], OUT / "unit" / name))
+
+    if not TOP_LIST.is_file():
+        plan.notes.append(f"no top-level tests: {TOP_LIST.relative_to(ROOT)} does not exist")
+        return plan
+    names = []
+    for number, line in enumerate(TOP_LIST.read_text().splitlines(), 1):
+        text = line.split("#", 1)[0].strip()
+        if not text:
+            continue
+        if not NAME.match(text):
+            raise SystemExit(f"error: {TOP_LIST.relative_to(ROOT)}:{number}: bad test name '{line}'")
+        if text in names:
+            raise SystemExit(f"error: {TOP_LIST.relative_to(ROOT)}:{number}: '{text}' listed twice")
+        names.append(text)
+    if names:
+        bench = Bench("tb_l1calo", "tb_l1calo", TOP_DIR / "tb.f", TOP_DIR / "gen.sh",
+                      OUT / "bin" / "tb_l1calo")
+        plan.benches[bench.name] = bench
+        for name in names:
+            plan.tests.append(Test(f"top/{name}", bench, [f"+test={name}"], OUT / "top" / name))
+    return plan
+
+
+def read_known_failures():
+    known = {}
+    if not KNOWN_FAILURES.is_file():
+        return known
+    for number, line in enumerate(KNOWN_FAILURES.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        ident, _, reason = line.partition("#")
+        ident, reason = ident.strip(), reason.strip()
+        if not ident or " " in ident or not reason:
+            raise SystemExit(f"error: {KNOWN_FAILURES.relative_to(ROOT)}:{number}: "
+                             f"expected '<test id>  # reason', got '{line}'")
+        known[ident] = reason
+    return known
+
+
+def select(tests, patterns):
+    chosen = []
+    for pattern in patterns:
+        hits = [test for test in tests
+                if fnmatch.fnmatchcase(test.ident, pattern)
+                or fnmatch.fnmatchcase(test.ident.split("/", 1)[1], pattern)]
+        if not hits:
+            raise SystemExit(f"error: no test matches '{pattern}'")
+        chosen += [test for test in hits if test not in chosen]
+    return chosen
+
+
+def run_logged(command, log, cwd, timeout, env=None):
+    """Run a command into a log file, return (exit code or None on time-out, seconds)."""
+    start = time.monotonic()
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, env=env, start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, 9)
+            process.wait()
+            code = None
+    return code, time.monotonic() - start
+
+
+def build(bench, jobs, timeout):
+    if not bench.command_file.is_file():
+        bench.error = f"{bench.command_file.relative_to(ROOT)} does not exist"
+        return bench
+    listing = subprocess.run([sys.executable, str(ROOT / "scripts" / "filelist.py"),
+                              str(bench.command_file.relative_to(ROOT))],
+                             cwd=ROOT, capture_output=True, text=True)
+    if listing.returncode != 0:
+        bench.error = listing.stderr.strip().splitlines()[0]
+        return bench
+    # the object folder is kept so that a rebuild only compiles what changed
+    bench.build_dir.mkdir(parents=True, exist_ok=True)
+    binary = bench.build_dir / "obj" / f"V{bench.top}"
+    binary.unlink(missing_ok=True)
+    command = ["verilator", *VERILATOR_FLAGS,
+               "-f", str(bench.command_file.relative_to(ROOT)),
+               "--top-module", bench.top,
+               "--Mdir", str(bench.build_dir / "obj"),
+               "--build-jobs", str(jobs)]
+    log = bench.build_dir / "build.log"
+    code, _ = run_logged(command, log, ROOT, timeout)
+    if code is None:
+        bench.error = f"build time-out after {timeout} s"
+    elif code != 0 or not binary.is_file():
+        bench.error = f"build failed, see {log.relative_to(ROOT)}"
+    return bench
+
+
+def verdict(code, log):
+    if code is None:
+        return "time-out"
+    if code < 0:
+        return f"crash (signal {-code})"
+    text = log.read_text(errors="replace")
+    if "TEST FAILED" in text:
+        return "TEST FAILED"
+    if re.search(r"^%(Error|Fatal)", text, re.M):
+        return "simulator error"
+    if code != 0:
+        return f"exit code {code}"
+    if not re.search(r"^TEST PASSED", text, re.M):
+        return "no TEST PASSED line"
+    return ""
+
+
+def run(test, seed, timeout):
+    bench = test.bench
+    if bench.error:
+        test.status, test.reason = "FAIL", bench.error
+        return test
+    shutil.rmtree(test.run_dir, ignore_errors=True)
+    test.run_dir.mkdir(parents=True)
+    plusargs = list(test.plusargs)
+    start = time.monotonic()
+
+    if bench.generator.is_file():
+        case_dir = test.run_dir / "cases"
+        case_dir.mkdir()
+        env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
+        name = test.ident.split("/", 1)[1]
+        code, _ = run_logged(["bash", str(bench.generator.relative_to(ROOT)), name, str(case_dir)],
+                             test.run_dir / "gen.log", ROOT, timeout, env)
+        if code != 0:
+            test.status = "FAIL"
+            test.reason = "generator time-out" if code is None else f"generator exit code {code}"
+            test.seconds = time.monotonic() - start
+            return test
+        plusargs.append(f"+casedir={case_dir}")
+
+    command = [str(bench.build_dir / "obj" / f"V{bench.top}"),
+               "+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs]
+    (test.run_dir / "command").write_text(" ".join(command) + "\n")
+    log = test.run_dir / "run.log"
+    code, _ = run_logged(command, log, test.run_dir, timeout)
+    test.seconds = time.monotonic() - start
+    test.reason = verdict(code, log)
+    test.status = "FAIL" if test.reason else "PASS"
+    return test
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--tests", default="", help="test ids or names, wildcards allowed")
+    parser.add_argument("--jobs", type=int, default=min(os.cpu_count() or 1, 4))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--build-timeout", type=int, default=900)
+    parser.add_argument("--run-timeout", type=int, default=300)
+    args = parser.parse_args()
+    if args.seed == 0:
+        raise SystemExit("error: seed 0 asks Verilator for a random seed, give a fixed one")
+
+    jobs = max(1, min(args.jobs, 4))
+    OUT.mkdir(parents=True, exist_ok=True)
+    for stale in ("summary.txt", "passed_units.txt", "results.tsv"):
+        (OUT / stale).unlink(missing_ok=True)
+    known = read_known_failures()
+    plan = discover()
+    tests = select(plan.tests, args.tests.split()) if args.tests.split() else plan.tests
+    for note in plan.notes:
+        print(note)
+    if not tests:
+        print("error: no tests found")
+        print("test: 0 passed, 0 failed")
+        return 1
+    for ident in known:
+        if ident not in {test.ident for test in plan.tests}:
+            print(f"note: {ident} is listed in {KNOWN_FAILURES.relative_to(ROOT)} but no such test exists")
+    for test in tests:
+        test.known = known.get(test.ident, "")
+
+    benches = {}
+    for test in tests:
+        benches.setdefault(test.bench.name, test.bench)
+    print(f"building {len(benches)} testbenches, running {len(tests)} tests, "
+          f"{jobs} at once, seed {args.seed}")
+
+    # each testbench is built once, and its tests start as soon as it is ready
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        pending = {pool.submit(build, bench, jobs, args.build_timeout) for bench in benches.values()}
+        while pending:
+            done, pending = concurrent.futures.wait(
+                pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                result = future.result()
+                if isinstance(result, Bench):
+                    if result.error:
+                        print(f"build {result.name}: {result.error}")
+                    for test in tests:
+                        if test.bench is result:
+                            pending.add(pool.submit(run, test, args.seed, args.run_timeout))
+                else:
+                    line = f"{result.status} {result.ident} ({result.seconds:.1f} s)"
+                    if result.reason:
+                        line += f": {result.reason}"
+                    if result.known:
+                        line += " [known failure]" if result.status == "FAIL" else " [listed as known failure]"
+                    print(line, flush=True)
+
+    passed = [test for test in tests if test.status == "PASS"]
+    failed = [test for test in tests if test.status != "PASS"]
+    unexpected = [test for test in failed if not test.known]
+    known_failed = [test for test in failed if test.known]
+    trimmable = [test for test in passed if test.known]
+
+    with open(OUT / "results.tsv", "w") as handle:
+        handle.write("test\tstatus\tseconds\treason\tknown failure\n")
+        for test in tests:
+            handle.write(f"{test.ident}\t{test.status}\t{test.seconds:.1f}\t{test.reason}\t{test.known}\n")
+    (OUT / "passed_units.txt").write_text(
+        "".join(f"{test.ident.split('/', 1)[1]}\n" for test in passed
+                if test.ident.startswith("unit/") and not test.known))
+
+    print()
+    for test in known_failed:
+        print(f"known failure {test.ident}: {test.reason} (listed: {test.known})")
+    for test in trimmable:
+        print(f"passed but listed as known failure, remove it from the list: {test.ident}")
+    for test in unexpected:
+        where = "" if test.bench.error else f", logs in {test.run_dir.relative_to(ROOT)}"
+        print(f"failure {test.ident}: {test.reason}{where}")
+    summary = f"test: {len(passed)} passed, {len(failed)} failed"
+    (OUT / "summary.txt").write_text(summary + "\n")
+    print(summary)
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
