@@ -171,9 +171,8 @@ module il_l1calo
 
   // output framing
   il_out_fmt #(
-      .ROWS  (ROWS),
-      .HALO  (HALO),
-      .PLANES(PLANES)
+      .ROWS(ROWS),
+      .HALO(HALO)
   ) u_out_fmt (
       .clk      (clk),
       .rst      (rst),

@@ -1,0 +1,1 @@
+rtl/out_fmt/il_out_fmt.sv
