@@ -1,0 +1,206 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into the mutant table and run them against their tests.
+
+The mutants are deliberate test bugs. Each is applied to a copy of the
+repository, never to the design itself.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).absolute().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "waiver"]
+UNITS = ["ctl", "lnk_rx", "twr_cal", "eg_find", "jet_find", "esum", "obj_sort", "out_fmt",
+         "ro_buf", "mon"]
+SHARE = 3
+
+# fixed operator list: name, pattern, replacement
+OPERATORS = [
+    ("eq-to-ne", r" == ", " != "),
+    ("ne-to-eq", r" != ", " == "),
+    ("and-to-or", r" && ", " || "),
+    ("or-to-and", r" \|\| ", " && "),
+    ("lt-to-le", r" < ", " <= "),
+    ("ge-to-gt", r" >= ", " > "),
+    ("gt-to-ge", r" > ", " >= "),
+    ("add-to-sub", r" \+ ", " - "),
+    ("sub-to-add", r" - ", " + "),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("bitor-to-bitand", r" \| ", " & "),
+    ("bitand-to-bitor", r" & ", " | "),
+    ("xor-to-or", r" \^ ", " | "),
+    ("drop-not", r"!(?!=)", ""),
+]
+
+CONTROL = re.compile(r"\bif\b|\bcase\b|\?|valid|ready|enable|state|phase|commit|pending|running|"
+                     r"start|sof|error|down|align|count|request|launch|sending|due|skew")
+SKIP = re.compile(r"^\s*(//|assert|assume|cover|property|endproperty|localparam|parameter|input|"
+                  r"output|import|typedef|`)")
+
+
+def read_table():
+    if not TABLE.is_file():
+        return []
+    with open(TABLE, newline="") as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        handle.write("# deliberate test bugs: each row is applied to a copy of the repository and\n"
+                     "# must make its test fail; rows are only added, see scripts/mutants.py\n")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def unit_files(unit):
+    folder = ROOT / "rtl" / unit
+    return sorted(path for path in folder.glob("*.sv") if not path.name.endswith("_chk.sv"))
+
+
+def candidates(unit):
+    found = []
+    for path in unit_files(unit):
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            code = text.split("//", 1)[0]
+            if not code.strip() or SKIP.match(code):
+                continue
+            names = [name for name, pattern, _ in OPERATORS if re.search(pattern, code)]
+            if names:
+                kind = "control" if CONTROL.search(code) else "data"
+                found.append((path.relative_to(ROOT).as_posix(), number, kind, names))
+    return found
+
+
+def shuffled(items):
+    text = "\n".join(str(index) for index in range(len(items)))
+    order = subprocess.run(["shuf"], input=text, capture_output=True, text=True, check=True).stdout
+    return [items[int(index)] for index in order.split()]
+
+
+def draw(units):
+    rows = read_table()
+    drawn = {row["unit"] for row in rows}
+    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    for unit in units:
+        if unit in drawn:
+            print(f"{unit}: already drawn, rows are only added by a new draw of another unit")
+            continue
+        pool = candidates(unit)
+        if not pool:
+            raise SystemExit(f"error: no mutable line in rtl/{unit}")
+        # two control lines and one data line, or three of whatever exists
+        wanted = ["control", "control", "data"] if next_id % 2 else ["control", "data", "data"]
+        picked = []
+        for kind in wanted:
+            choices = [entry for entry in shuffled(pool) if entry[2] == kind and entry not in picked]
+            if not choices:
+                choices = [entry for entry in shuffled(pool) if entry not in picked]
+            picked.append(choices[0])
+        for file, number, kind, names in picked:
+            name = shuffled(names)[0]
+            _, pattern, replacement = next(op for op in OPERATORS if op[0] == name)
+            old = (ROOT / file).read_text().splitlines()[number - 1]
+            new = re.sub(pattern, replacement, old, count=1)
+            rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": file,
+                         "line": str(number), "operator": name, "old": old.strip(),
+                         "new": new.strip(), "test": f"unit/{unit}", "waiver": ""})
+            next_id += 1
+    write_table(rows)
+
+
+def apply(row, copy):
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return False
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def run_one(row, outdir, timeout):
+    copy = outdir / row["id"]
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    if not apply(row, copy):
+        return row, "line gone", ""
+    command = [sys.executable, "scripts/run_tests.py", "--tests", row["test"], "--jobs", "1"]
+    try:
+        result = subprocess.run(command, cwd=copy, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row, "undecided", "wall-clock time-out"
+    (copy / "mutant.log").write_text(result.stdout + result.stderr)
+    results = copy / "build" / "test" / "results.tsv"
+    if not results.is_file():
+        return row, "undecided", "no results"
+    with open(results, newline="") as handle:
+        tests = list(csv.DictReader(handle, delimiter="\t"))
+    if not tests:
+        return row, "undecided", "no test ran"
+    reasons = [test["reason"] for test in tests if test["status"] != "PASS"]
+    if not reasons:
+        return row, "survived", ""
+    if any(reason.startswith("build") for reason in reasons):
+        return row, "no build", reasons[0]
+    if any("time-out" in reason for reason in reasons):
+        return row, "undecided", reasons[0]
+    return row, "killed", reasons[0]
+
+
+def run(units, outdir, jobs, timeout):
+    rows = [row for row in read_table() if not units or row["unit"] in units]
+    if not rows:
+        print("mutants: no rows for " + (" ".join(units) if units else "any unit"))
+        return 0
+    outdir.mkdir(parents=True, exist_ok=True)
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, outcome, reason in pool.map(lambda row: run_one(row, outdir, timeout), rows):
+            results.append((row, outcome, reason))
+            note = f" ({reason})" if reason else ""
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {outcome}{note}",
+                  flush=True)
+    bad = 0
+    for row, outcome, _ in results:
+        if outcome == "survived" and row["waiver"]:
+            print(f"{row['id']} survived, waived: {row['waiver']}")
+        elif outcome != "killed":
+            bad += 1
+    killed = sum(1 for _, outcome, _ in results if outcome == "killed")
+    print(f"mutants: {killed} killed, {len(results) - killed} not killed, {bad} not accepted")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--draw", nargs="*", metavar="UNIT", help="draw the share of these units")
+    parser.add_argument("--units", nargs="*", default=[], help="run only these units")
+    parser.add_argument("--outdir", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=1200)
+    args = parser.parse_args()
+    if args.draw is not None:
+        unknown = [unit for unit in args.draw if unit not in UNITS]
+        if unknown:
+            raise SystemExit(f"error: unknown units {unknown}")
+        draw(args.draw)
+        return 0
+    return run(args.units, ROOT / args.outdir, max(1, args.jobs), args.timeout)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
