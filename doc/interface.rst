@@ -715,8 +715,8 @@ Registers
 Registers are 32 bits wide at word addresses. Bits not listed read 0 and ignore
 writes. Writes honour ``pstrb`` per byte. An access to an address not listed
 completes with ``pslverr`` high, ignores the write and reads 0. A write to a
-read-only register completes with ``pslverr`` high and has no effect, except
-that a write to a counter clears it.
+read-only register completes with ``pslverr`` high and has no effect. A write
+to a counter (access RC) clears it and completes without ``pslverr``.
 
 Access codes: RW read and write, RO read only, W1C write 1 to clear, W1S write 1
 to set, RC read only and cleared by any write, SH shadowed (read and write,
