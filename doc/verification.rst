@@ -1,0 +1,443 @@
+Verification
+============
+
+The chip is verified at the top level by one Verilator testbench,
+``tb_l1calo`` in ``dv/tb``, which drives the full build of ``il_l1calo``
+through its flat ports. Every test is a case written by the Python transaction
+model in ``dv/model``: a stimulus file that the testbench plays cycle by cycle
+and an expectation file holding every object frame the chip must send. The
+model and the testbench are written from the interface specification, and
+expected values never come from the design. The hardest units also have
+testbenches of their own in ``dv/unit``, and formal proofs use the reduced
+build.
+
+Testbench
+---------
+
+The testbench is a set of classes that share one virtual interface,
+``tb_l1calo_if``, connected to every port of the chip. The module
+``tb_l1calo`` owns the clock and steps the environment once per cycle. Inputs
+change one time unit after the rising edge and outputs are sampled at the
+falling edge, so the testbench never races the design. Cycle 0 is the first
+clock cycle of the simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - File
+     - Function
+   * - ``tb_case``
+     - ``tb_case_pkg.sv``
+     - reads ``stim.txt`` and ``expect.txt`` before the first cycle and
+       rejects every line it cannot parse
+   * - ``tb_crc``
+     - ``tb_case_pkg.sv``
+     - CRC-16/CCITT-FALSE by byte table, checked against the catalogue value
+       0x29B1 of the string ``123456789`` at start-up
+   * - ``tb_link_driver``
+     - ``tb_env_pkg.sv``
+     - 36 link transmitters with a 32-cycle schedule per link, for frames
+       with computed CRC, skew, gaps and stray words
+   * - ``tb_apb_master``
+     - ``tb_env_pkg.sv``
+     - APB4 master with a queue of accesses, setup and access phases, wait
+       states and byte strobes
+   * - ``tb_axis_sink``
+     - ``tb_env_pkg.sv``
+     - AXI4-Stream sink with a ready pattern and the stream rules
+   * - ``tb_obj_monitor``
+     - ``tb_env_pkg.sv``
+     - one per object link, samples the link and checks the header CRC of
+       every complete frame
+   * - ``tb_scoreboard``
+     - ``tb_env_pkg.sv``
+     - compares the object links with the expected frames and measures
+       latency and crossing numbers
+   * - ``tb_port_checker``
+     - ``tb_env_pkg.sv``
+     - reset values, unknown bits and the APB idle values on the outputs
+   * - ``tb_env``
+     - ``tb_env_pkg.sv``
+     - plays the stimulus commands, applies the fast commands and reset, and
+       writes the report
+
+The fast-command driver is part of ``tb_env``. The testbench does not model
+the chip. It does not know whether the slot runs and only drives what the
+stimulus asks for.
+
+Case files
+----------
+
+A case is a folder with ``stim.txt`` and ``expect.txt``, written by
+``python3 -m ilmodel.gen --test NAME --out DIR`` with ``PYTHONPATH=dv/model``.
+Numbers are hexadecimal without prefix unless they are marked decimal. There
+is one command per line, ``#`` starts a comment and blank lines are ignored.
+A line that cannot be parsed, a number outside its field and a command in the
+wrong place fail the test before the first cycle.
+
+The testbench drives every input for one cycle per step, in file order,
+starting at cycle 0. The commands ``reset``, ``idle`` and ``slot`` consume
+cycles, as do the blocking register accesses and ``end``. Every other command
+attaches to the current position.
+
+Stimulus
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Effect
+   * - ``reset <n>``
+     - ``rst`` high for n cycles (decimal, at least 1). Links are idle,
+       ``fast_cmd`` is 0 and no APB access starts. Frames still running on
+       the links are ended.
+   * - ``idle <n>``
+     - n cycles (decimal) with ``fast_cmd`` 0. Links carry only frames
+       already running.
+   * - ``slot``
+     - a block of nine cycles. Its first cycle is phase 0 at the port. The
+       lines up to the next cycle-consuming command belong to the block.
+   * - ``write <addr> <data> [<strb>]``
+     - blocking APB write between blocks (``strb`` defaults to F). The
+       command lasts from the setup phase to the access phase that completes
+       it. ``pslverr`` is not checked.
+   * - ``read <addr> <data|x> <err>``
+     - blocking APB read with its expected ``prdata`` and ``pslverr``
+       (``x`` is not checked)
+   * - ``end <n>``
+     - n idle cycles (decimal), then the report. Every stimulus ends with
+       exactly one ``end``.
+
+.. list-table:: Lines of a slot block
+   :header-rows: 1
+
+   * - Command
+     - Effect
+   * - ``fc <hex>``
+     - ``fast_cmd`` in the first cycle of the block. It is 0 in every other
+       cycle unless ``fcat`` sets it. At most one per block.
+   * - ``fcat <phase> <hex>``
+     - ``fast_cmd`` at another phase (decimal, 0 to 8). Each phase is set at
+       most once, and ``fcat 0`` stands for ``fc``.
+   * - ``frame <L> <start> <bcid> <status> <crcxor> <w1> ... <w8>``
+     - a frame on link L (decimal, 0 to 35) with its header at phase
+       ``start`` (decimal, 0 to 17) of the block. The header is
+       {bcid[11:0], status[3:0], CRC-16 of w1 to w8 XOR crcxor}.
+       ``link_sof`` is high with the header and ``link_valid`` for the nine
+       words. A frame may run into the following blocks.
+   * - ``gap <L> <k>``
+     - word k (decimal, 0 for the header, 1 to 8 for the payload) of the last
+       frame of link L above in this block is driven with ``link_valid`` and
+       ``link_sof`` low and data 0
+   * - ``junk <L> <phase> <sof> <word>``
+     - one stray word with ``link_valid`` high on link L at a phase (decimal,
+       0 to 8) of this block
+   * - ``apb <phase> write <addr> <data> <strb> <err>``
+     - an APB write whose setup phase starts at that phase, or as soon as the
+       master is free. ``err`` is 0, 1 or ``x``.
+   * - ``apb <phase> read <addr> <data|x> <err>``
+     - an APB read with its expected data and ``pslverr``
+
+A link with no word in a cycle has ``link_valid``, ``link_sof`` and
+``link_data`` at 0. Two frames that drive one link in the same cycle are a
+stimulus error, and so is a stray word on a cycle driven by a frame. A stray
+word may fill a gap of a frame. Accesses that meet a busy master start in file
+order once it is free.
+
+While the slot of the chip runs (from the first crossing-zero until a restart
+has drained), the stimulus contains only consecutive ``slot`` blocks, so block
+starts are exactly nine cycles apart and register accesses use ``apb`` lines.
+``idle`` and the blocking accesses are used before the first crossing-zero,
+after a restart has stopped the slot, and at the very end.
+
+Expectation
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Meaning
+   * - ``obj <block> <36 words>``
+     - the object frame of the crossing whose input slot is block number
+       ``block`` (decimal, counting every ``slot`` line of the stimulus from
+       0). The words are header and payload words 1 to 8 of object link 0,
+       then of links 1, 2 and 3. At most one line per block.
+   * - ``note <text>``
+     - printed at start-up and otherwise ignored
+
+The header of block N must appear at t(N) + 54, where t(N) is the first cycle
+of the block. Because blocking accesses may take wait states, expectations are
+tied to blocks and not to absolute cycles. The testbench checks that the four
+headers of a line carry the same crossing number and status and that each
+header CRC matches its payload, so a malformed expectation fails the test.
+
+Checks
+------
+
+Object links
+~~~~~~~~~~~~
+
+For every ``obj`` line the scoreboard checks ``obj_valid``, ``obj_sof`` and
+the four ``obj_data`` words in the nine cycles from t(N) + 54. In every other
+cycle ``obj_valid`` and ``obj_sof`` must be low. A frame is counted as checked
+once its last word has been compared, and as exact when none of its 36 words,
+``obj_valid`` or ``obj_sof`` differed.
+
+Two kinds of cycles are not compared:
+
+* Cycles whose frame would belong to a crossing started outside every block
+  while the slot may run (after a crossing-zero was driven since the last
+  reset). This happens in the ``end`` cycles, because the chip keeps
+  processing crossings that no ``obj`` line describes. The report gives their
+  number.
+* The first cycle of a reset, and every cycle whose outputs follow a sampled
+  reset. The first cycle is skipped because the Reset section can be read as
+  asking either for idle outputs there or for the registered state of the
+  cycle before. A reset ends every expected frame still in flight, and such a
+  frame is counted as cut by reset.
+
+Every object header seen near its due cycle is matched by its crossing number
+against the expected headers of the recent blocks (within 27 cycles), and its
+distance from the block start is recorded. A payload mismatch therefore does
+not hide a timing error. The minimum and maximum over all headers must both
+be 54. The crossing number is checked twice against the crossing count of the
+stimulus, which restarts at 0 on a block with the crossing-zero bit at phase 0
+and advances by one per block. The expected header and the header seen at
+t(N) + 54 must both carry (N + 6) mod 4096. The header CRC of every complete
+frame on every object link is recomputed from its payload.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Cycles
+   * - ``obj_valid``, ``obj_sof``, ``obj_data``, ``m_axis_tvalid``,
+       ``m_axis_tlast``, ``m_axis_tdata``, ``throttle``, ``irq``, ``prdata``
+       and ``pslverr`` are 0
+     - every cycle after one in which ``rst`` was high, which includes the
+       first cycle after reset
+   * - ``pready`` is 0
+     - every cycle with ``rst`` high
+   * - no unknown bit on any output (``prdata`` only with ``pready``)
+     - from the second cycle after reset
+   * - ``prdata`` and ``pslverr`` are 0 without ``pready``
+     - from the second cycle after reset
+   * - a control or shadow register access has ``pready`` in its first
+       access cycle
+     - every access to a listed control or shadow register
+   * - ``pslverr`` and ``prdata`` match the access line
+     - the access cycle with ``pready``
+   * - ``m_axis_tvalid`` is low until an accept has been driven since the
+       last reset
+     - from the second cycle after reset
+   * - ``m_axis_tvalid``, ``m_axis_tdata`` and ``m_axis_tlast`` hold while
+       ``m_axis_tvalid`` is high and ``m_axis_tready`` low
+     - from the second cycle after reset
+
+An access waiting more than 1,000 cycles for ``pready`` is abandoned and
+fails the test. An access in flight when a reset starts is abandoned and
+counted, without a check. ``pprot`` steps through its eight values from one
+access to the next, because the chip ignores it.
+
+The sink drives ``m_axis_tready`` with one of three patterns: ``always``,
+``random`` (a xorshift generator with a fixed seed, ready half of the time)
+and ``stall`` (ready for 32 cycles out of every 512). The pattern follows
+from the test name (``random`` for physics, reconfig, corners and restart,
+``stall`` for link_faults, wrap and reset_mid, ``always`` otherwise) and
+``+ready=<pattern>`` overrides it. The readout contents are not checked yet.
+
+Verdict
+~~~~~~~
+
+The test passes when the case was read without error, the stimulus contained
+a reset, every ``obj`` line was checked or cut by reset, no check above
+failed, the latency was 54 for every header, every APB access completed and
+the cycle watchdog did not fire. The watchdog limit is the number of cycles
+the stimulus names, plus 64 cycles per blocking access, plus 10,000.
+
+A bound assertion of the design that fails stops Verilator with its own
+``%Error`` message. There is then no verdict line, and the test runner counts
+the run as failed.
+
+Report
+~~~~~~
+
+The report follows the last cycle. Each line names a check, and a failing
+check is marked ``<< fail`` and followed by its first ten messages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Content
+   * - ``stimulus``
+     - cycles, blocks, link frames sent, link words ended by reset, stimulus
+       errors
+   * - ``watchdog``
+     - limit, or the cycle and command at which it fired
+   * - ``frames checked``
+     - frames checked, expected, exact, cut by reset and not finished
+   * - ``mismatches``
+     - object link differences with cycle, block, link, word, expected and
+       seen value, and the cycles in which ``obj_valid`` was or was not
+       checked low
+   * - ``latency``
+     - minimum and maximum of header cycle minus block start
+   * - ``crossing numbers``
+     - expected and seen headers that carry the input crossing number plus 6
+   * - ``object crc``
+     - frames seen and header CRC errors
+   * - ``apb``
+     - accesses, errors, accesses left over or abandoned, the longest wait
+   * - ``apb idle``, ``axis``, ``reset values``, ``unknown bits``
+     - the port checks
+
+The last line printed by the testbench is ``TEST PASSED`` or ``TEST FAILED``.
+Verilator adds its own summary lines, which start with ``-``.
+
+Tests
+-----
+
+``dv/tb/tests.list`` names the top-level tests. Each is a case of the model
+with the same name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+     - Acceptance
+   * - ``smoke``
+     - about twenty crossings of traffic on aligned links after reset and a
+       crossing-zero
+     - every frame exact, latency 54
+   * - ``physics``
+     - 2,000 crossings with showers at every core position and on the
+       core/halo edge, hadronic overlaps, jets and noise, links at skews 0
+       to 8
+     - 2,000 frames exact, every output crossing number equal to the input
+       crossing number plus six, latency 54, run time within the runner's
+       300 s limit
+   * - ``reconfig``
+     - shadow-register commits at resyncs under traffic (class codes, plane
+       enables, ratio bands, geometry mask, jet seed and sum threshold),
+       deferred commits and refused writes
+     - every frame exact, so each crossing follows the old or the new
+       configuration and never a mix
+   * - ``link_faults``
+     - CRC errors, crossing-number mismatches, skews up to eight words,
+       broken frames and a link that drops and returns
+     - every frame exact, link bad flags and region codes included, and the
+       link realigned at the next crossing-zero
+   * - ``corners``
+     - a plateau of equal super-tower sums, an isolation ring in the halo,
+       saturated towers and sum overflow, a CRC error on a halo link beside a
+       core shower, a resync while accepts are pending
+     - every frame exact
+   * - ``wrap``
+     - more than 4,096 crossings, so the crossing number wraps from 4095 to 0
+     - every frame exact and every output crossing number correct across the
+       wrap
+   * - ``reset_mid``
+     - a reset in mid-traffic, an APB access in the first cycle after reset
+       and a new start
+     - every frame before the reset and after the new crossing-zero exact,
+       reset values held, the first access answered
+   * - ``regs``
+     - register reset values, access codes, byte strobes, unmapped addresses,
+       counters and the commit rules of the specification
+     - every access answered as expected, every frame exact
+   * - ``restart``
+     - ``CTRL.RESTART`` with its six draining slots, the waiting state and the
+       start at the next crossing-zero
+     - every frame exact, no frame for the slots without a crossing
+
+A failing test stays in the list and is entered in ``dv/known_failures.txt``
+with its reason.
+
+Bound checkers and formal properties
+------------------------------------
+
+The design carries its assertions in bound checker modules, listed in
+``rtl/il_l1calo_chk.f`` and built into every top-level test with
+``--assert``. The proofs run on the reduced build with SymbiYosys, and each
+property is also written as concurrent SVA in a checker. This list is
+completed as the checkers and proofs are written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Unit
+     - Checker or proof
+     - Depth
+     - Status
+   * - plane exclusivity: no two planes give an E-flag to one region
+     - eg_find
+     -
+     -
+     - not written
+   * - alignment never mixes crossings
+     - lnk_rx
+     -
+     -
+     - not written
+   * - fixed latency: the output frame of crossing N starts at t(N) + 54
+     - top
+     -
+     -
+     - not written
+   * - readout in order, nothing lost or duplicated
+     - ro_buf
+     -
+     -
+     - not written
+   * - atomic shadow commit
+     - ctl
+     -
+     -
+     - not written
+
+Running
+-------
+
+``make test`` builds the testbench from ``dv/tb/tb.f``, generates each case
+with ``dv/tb/gen.sh`` and runs it with random initial state, as described in
+the build flow. One test can be run by hand from the repository root:
+
+.. code-block:: none
+
+   verilator --binary --timing --assert --x-assign unique --x-initial unique \
+             -f dv/tb/tb.f --top-module tb_l1calo -Mdir build/tb/obj --build-jobs 2
+   PYTHONPATH=dv/model python3 -m ilmodel.gen --test smoke --out build/tb/smoke
+   build/tb/obj/Vtb_l1calo +verilator+rand+reset+2 +test=smoke +casedir=build/tb/smoke
+
+.. list-table:: Plusargs
+   :header-rows: 1
+
+   * - Plusarg
+     - Meaning
+   * - ``+casedir=<dir>``
+     - folder of the case, required
+   * - ``+test=<name>``
+     - test name for the report and the default ready pattern
+   * - ``+ready=<pattern>``
+     - ``always``, ``random`` or ``stall``
+
+Limitations
+-----------
+
+* Verilator simulates two-state values, so the unknown-bit checks never fire
+  there. Random initial state (``+verilator+rand+reset+2``) together with the
+  reset-value checks stands in for them.
+* The readout stream is checked only for the stream rules and for silence
+  before the first accept. Its contents are not compared.
+* Interrupt, throttle and monitoring behaviour is checked only through the
+  register reads that a case contains.
+* The testbench drives the full build only.

@@ -1,0 +1,1016 @@
+package tb_env_pkg;
+  import il_pkg::*;
+  import tb_case_pkg::*;
+
+  localparam int unsigned LINK_RING = 32;
+  localparam int unsigned OBJ_RING = 128;
+  localparam int unsigned HEADER_SEARCH = 27;
+  localparam int unsigned APB_TIMEOUT = 1000;
+  localparam int unsigned BLOCKING_ACCESS_CYCLES = 64;
+  localparam longint unsigned WATCHDOG_MARGIN = 10_000;
+
+  typedef struct packed {
+    logic              valid;
+    logic              sof;
+    logic [WORD_W-1:0] data;
+  } obj_sample_t;
+
+  // errors by category, first few kept for the report
+  class tb_log;
+    int count[string];
+    string first[string][$];
+    string order[$];
+
+    function void error(string category, string text);
+      if (!count.exists(category)) begin
+        count[category] = 0;
+        order.push_back(category);
+      end
+      count[category]++;
+      if (first[category].size() < REPORT_LIMIT) first[category].push_back(text);
+    endfunction
+
+    function int total(string category);
+      return count.exists(category) ? count[category] : 0;
+    endfunction
+
+    function int all();
+      int sum = 0;
+      foreach (order[index]) sum += count[order[index]];
+      return sum;
+    endfunction
+
+    function void print(string category);
+      if (!count.exists(category)) return;
+      foreach (first[category][index]) $display("  %s", first[category][index]);
+      if (count[category] > REPORT_LIMIT) begin
+        $display("  ... %0d more", count[category] - REPORT_LIMIT);
+      end
+    endfunction
+  endclass
+
+  class tb_link_driver;
+    virtual tb_l1calo_if vif;
+    tb_log log;
+    logic [WORD_W-1:0] data[LINKS][LINK_RING];
+    bit valid[LINKS][LINK_RING];
+    bit sof[LINKS][LINK_RING];
+    // 0 free, 1 frame word, 2 gap in a frame, 3 junk
+    byte owner[LINKS][LINK_RING];
+    int owner_line[LINKS][LINK_RING];
+    int frames_sent;
+    int words_cut;
+
+    function new(virtual tb_l1calo_if vif, tb_log log);
+      this.vif = vif;
+      this.log = log;
+      for (int link = 0; link < LINKS; link++) begin
+        for (int slot = 0; slot < LINK_RING; slot++) begin
+          owner[link][slot] = 0;
+        end
+      end
+    endfunction
+
+    function void put_frame(frame_t frame, longint unsigned start);
+      for (int word = 0; word < FRAME_WORDS; word++) begin
+        longint unsigned at = start + longint'(word);
+        int slot = int'(at % longint'(LINK_RING));
+        bit gap = frame.gaps[word];
+        if (gap && owner[frame.link][slot] == 3) continue;
+        if (owner[frame.link][slot] != 0) begin
+          log.error("stimulus", $sformatf(
+                    "stim.txt:%0d: frame on link %0d overlaps the word of line %0d at cycle %0d",
+                    frame.line,
+                    frame.link,
+                    owner_line[frame.link][slot],
+                    at
+                    ));
+          continue;
+        end
+        owner[frame.link][slot] = gap ? 2 : 1;
+        owner_line[frame.link][slot] = frame.line;
+        valid[frame.link][slot] = !gap;
+        sof[frame.link][slot] = !gap && word == 0;
+        data[frame.link][slot] = gap ? '0 : word == 0 ? frame.header : frame.payload[word-1];
+      end
+      frames_sent++;
+    endfunction
+
+    // a stray word may fill a gap of a frame, never a driven word
+    function void put_junk(junk_t junk, longint unsigned at);
+      int slot = int'(at % longint'(LINK_RING));
+      if (owner[junk.link][slot] == 1 || owner[junk.link][slot] == 3) begin
+        log.error("stimulus", $sformatf(
+                  "stim.txt:%0d: junk on link %0d overlaps the word of line %0d at cycle %0d",
+                  junk.line,
+                  junk.link,
+                  owner_line[junk.link][slot],
+                  at
+                  ));
+        return;
+      end
+      owner[junk.link][slot] = 3;
+      owner_line[junk.link][slot] = junk.line;
+      valid[junk.link][slot] = 1'b1;
+      sof[junk.link][slot] = junk.sof;
+      data[junk.link][slot] = junk.word;
+    endfunction
+
+    // reset ends every frame on the links
+    function void cut();
+      for (int link = 0; link < LINKS; link++) begin
+        for (int slot = 0; slot < LINK_RING; slot++) begin
+          if (owner[link][slot] != 0) words_cut++;
+          owner[link][slot] = 0;
+        end
+      end
+    endfunction
+
+    function void drive(longint unsigned cycle);
+      int slot = int'(cycle % longint'(LINK_RING));
+      logic [LINKS-1:0][WORD_W-1:0] link_data = '0;
+      logic [LINKS-1:0] link_valid = '0;
+      logic [LINKS-1:0] link_sof = '0;
+      for (int link = 0; link < LINKS; link++) begin
+        if (owner[link][slot] != 0) begin
+          link_data[link] = data[link][slot];
+          link_valid[link] = valid[link][slot];
+          link_sof[link] = sof[link][slot];
+          owner[link][slot] = 0;
+        end
+      end
+      vif.link_data  = link_data;
+      vif.link_valid = link_valid;
+      vif.link_sof   = link_sof;
+    endfunction
+  endclass
+
+  class tb_apb_master;
+    typedef enum int {
+      APB_IDLE,
+      APB_SETUP,
+      APB_ACCESS
+    } state_e;
+
+    virtual tb_l1calo_if vif;
+    tb_log log;
+    access_t queue[$];
+    longint unsigned start_at[$];
+    access_t current;
+    state_e state = APB_IDLE;
+    int waits;
+    int completed;
+    int max_waits;
+    int aborted;
+    int refused_writes;
+    logic [2:0] prot;
+
+    function new(virtual tb_l1calo_if vif, tb_log log);
+      this.vif = vif;
+      this.log = log;
+    endfunction
+
+    function void push(access_t access, longint unsigned at);
+      queue.push_back(access);
+      start_at.push_back(at);
+    endfunction
+
+    function bit idle();
+      return state == APB_IDLE && queue.size() == 0;
+    endfunction
+
+    // control and shadow registers complete without wait states
+    static function bit zero_wait(logic [APB_ADDR_W-1:0] addr);
+      int unsigned word = int'(addr) & ~3;
+      if (word <= int'(REG_SCRATCH)) return 1;
+      if (word >= int'(REG_CLASS_BASE) && word < int'(REG_CLASS_BASE) + 4 * CLASS_CODES) return 1;
+      if (word == int'(REG_QUIET_BOUND)) return 1;
+      if (word >= int'(REG_BAND_EDGE_BASE) && word < int'(REG_BAND_EDGE_BASE) + 4 * BAND_EDGES)
+        return 1;
+      if (word >= int'(REG_RATIO_CUT_BASE) && word < int'(REG_RATIO_CUT_BASE) + 4 * BANDS) return 1;
+      if (word >= int'(REG_PLANE_CTRL) && word <= int'(REG_LINK_MASK_BASE) + 4) return 1;
+      if (word >= int'(REG_GEOM_MASK_BASE) && word < int'(REG_GEOM_MASK_BASE) + 4 * 5) return 1;
+      if (word >= int'(REG_ROW_FACTOR_BASE) && word < int'(REG_ROW_FACTOR_BASE) + 4 * FULL_ROWS)
+        return 1;
+      if (word >= int'(REG_COL_FACTOR_BASE) && word < int'(REG_COL_FACTOR_BASE) + 4 * FULL_CORE)
+        return 1;
+      return 0;
+    endfunction
+
+    function void drive_idle();
+      vif.psel = 1'b0;
+      vif.penable = 1'b0;
+      vif.pwrite = 1'b0;
+      vif.paddr = '0;
+      vif.pwdata = '0;
+      vif.pstrb = '0;
+      vif.pprot = '0;
+    endfunction
+
+    function void drive(longint unsigned cycle, bit reset);
+      if (reset) begin
+        if (state != APB_IDLE) begin
+          aborted++;
+          state = APB_IDLE;
+        end
+        drive_idle();
+        return;
+      end
+      case (state)
+        APB_SETUP: begin
+          state = APB_ACCESS;
+          waits = 0;
+          vif.penable = 1'b1;
+        end
+        APB_ACCESS: ;
+        default: begin
+          if (queue.size() != 0 && start_at[0] <= cycle) begin
+            current = queue.pop_front();
+            void'(start_at.pop_front());
+            state = APB_SETUP;
+            // pprot is ignored by the chip, so it is varied
+            prot++;
+            vif.psel = 1'b1;
+            vif.penable = 1'b0;
+            vif.pwrite = current.write;
+            vif.paddr = current.addr;
+            vif.pwdata = current.write ? current.data : '0;
+            vif.pstrb = current.write ? current.strb : '0;
+            vif.pprot = prot;
+          end else begin
+            drive_idle();
+          end
+        end
+      endcase
+    endfunction
+
+    function string name(longint unsigned cycle);
+      return $sformatf(
+          "stim.txt:%0d: cycle %0d %s %h",
+          current.line,
+          cycle,
+          current.write ? "write" : "read",
+          current.addr
+      );
+    endfunction
+
+    function void observe(longint unsigned cycle, bit reset);
+      if (reset || state != APB_ACCESS) return;
+      if (vif.pready !== 1'b1) begin
+        if (waits == 0 && zero_wait(current.addr)) begin
+          log.error("apb", $sformatf("%s: pready low in the first access cycle", name(cycle)));
+        end
+        waits++;
+        if (waits > APB_TIMEOUT) begin
+          log.error("apb", $sformatf("%s: no pready after %0d cycles", name(cycle), APB_TIMEOUT));
+          aborted++;
+          state = APB_IDLE;
+        end
+        return;
+      end
+
+      if (current.check_error && vif.pslverr !== current.error) begin
+        log.error("apb", $sformatf(
+                  "%s: pslverr expected %0d seen %0d", name(cycle), current.error, vif.pslverr));
+      end
+      if (!current.write && current.check_data && vif.prdata !== current.data) begin
+        log.error("apb", $sformatf(
+                  "%s: prdata expected %h seen %h", name(cycle), current.data, vif.prdata));
+      end
+      if (current.write && !current.check_error && vif.pslverr === 1'b1) refused_writes++;
+      if (waits > max_waits) max_waits = waits;
+      completed++;
+      state = APB_IDLE;
+    endfunction
+  endclass
+
+  class tb_axis_sink;
+    virtual tb_l1calo_if vif;
+    tb_log log;
+    string pattern;
+    int unsigned random_state = 32'h2545_F491;
+    bit accept_seen;
+    bit holding;
+    logic [AXIS_W-1:0] held_data;
+    logic held_last;
+    int beats;
+    int events;
+
+    function new(virtual tb_l1calo_if vif, tb_log log, string pattern);
+      this.vif = vif;
+      this.log = log;
+      this.pattern = pattern;
+    endfunction
+
+    function bit next_ready(longint unsigned cycle);
+      case (pattern)
+        "always": return 1'b1;
+        "random": begin
+          random_state ^= random_state << 13;
+          random_state ^= random_state >> 17;
+          random_state ^= random_state << 5;
+          return random_state[7];
+        end
+        // 32 ready cycles in every 512
+        default:  return cycle % 512 < 32;
+      endcase
+    endfunction
+
+    function void drive(longint unsigned cycle);
+      vif.m_axis_tready = next_ready(cycle);
+    endfunction
+
+    function void reset();
+      accept_seen = 1'b0;
+      holding = 1'b0;
+    endfunction
+
+    function void observe(longint unsigned cycle);
+      logic valid = vif.m_axis_tvalid;
+      if (holding && (valid !== 1'b1 || vif.m_axis_tdata !== held_data
+                      || vif.m_axis_tlast !== held_last)) begin
+        log.error("axis", $sformatf(
+                  "cycle %0d: beat changed or withdrawn while tready was low", cycle));
+      end
+      if (valid === 1'b1 && !accept_seen) begin
+        log.error("axis", $sformatf("cycle %0d: m_axis_tvalid high before any accept", cycle));
+      end
+      if (valid === 1'b1 && vif.m_axis_tready) begin
+        beats++;
+        if (vif.m_axis_tlast === 1'b1) events++;
+      end
+      holding   = valid === 1'b1 && !vif.m_axis_tready;
+      held_data = vif.m_axis_tdata;
+      held_last = vif.m_axis_tlast;
+    endfunction
+  endclass
+
+  class tb_obj_monitor;
+    virtual tb_l1calo_if vif;
+    tb_log log;
+    tb_crc crc;
+    int link;
+    logic [FRAME_WORDS-1:0][WORD_W-1:0] words;
+    int position = -1;
+    int frames;
+
+    function new(virtual tb_l1calo_if vif, tb_log log, tb_crc crc, int link);
+      this.vif  = vif;
+      this.log  = log;
+      this.crc  = crc;
+      this.link = link;
+    endfunction
+
+    function void restart();
+      position = -1;
+    endfunction
+
+    // one word, and the header crc of every complete frame
+    function obj_sample_t observe(longint unsigned cycle);
+      obj_sample_t observed;
+      observed.valid = vif.obj_valid;
+      observed.sof   = vif.obj_sof;
+      observed.data  = vif.obj_data[link];
+      if (observed.valid !== 1'b1) begin
+        position = -1;
+      end else if (observed.sof === 1'b1) begin
+        position = 1;
+        words[0] = observed.data;
+      end else if (position > 0) begin
+        words[position] = observed.data;
+        position++;
+      end
+      if (position == FRAME_WORDS) begin
+        frames++;
+        position = -1;
+        if (crc.payload(words[FRAME_WORDS-1:1]) !== words[0][HDR_CRC_LSB+:CRC_W]) begin
+          log.error("object crc", $sformatf(
+                    "cycle %0d: object link %0d header %h, payload crc %h",
+                    cycle,
+                    link,
+                    words[0],
+                    crc.payload(
+                        words[FRAME_WORDS-1:1]
+                    )
+                    ));
+        end
+      end
+      return observed;
+    endfunction
+  endclass
+
+  class tb_scoreboard;
+    tb_case stim;
+    tb_log log;
+
+    bit used[OBJ_RING];
+    bit loose[OBJ_RING];
+    longint unsigned due[OBJ_RING];
+    int block_of[OBJ_RING];
+    int word_of[OBJ_RING];
+
+    // per block, state 0 none, 1 running, 2 checked, 3 cut by reset
+    longint unsigned block_start[];
+    int state[];
+    int errors[];
+    int input_crossing[];
+    bit header_found[];
+    int recent[$];
+
+    bit active;
+    int registered;
+    int checked;
+    int exact;
+    int frames_cut;
+    int mismatches;
+    int quiet_checked;
+    int quiet_skipped;
+    int latency_min = -1;
+    int latency_max = -1;
+    int latency_count;
+    int crossings_expected;
+    int crossings_expected_wrong;
+    int crossings_seen;
+    int crossings_seen_wrong;
+
+    function new(tb_case stim, tb_log log);
+      this.stim = stim;
+      this.log = log;
+      block_start = new[stim.blocks.size()];
+      state = new[stim.blocks.size()];
+      errors = new[stim.blocks.size()];
+      input_crossing = new[stim.blocks.size()];
+      header_found = new[stim.blocks.size()];
+    endfunction
+
+    function void register(int block, longint unsigned start, bit known, int crossing);
+      logic [BCID_W-1:0] header_crossing;
+      block_start[block] = start;
+      input_crossing[block] = known ? crossing : -1;
+      if (!stim.present[block]) return;
+      if (!active) begin
+        log.error("expect", $sformatf(
+                  "expect.txt:%0d: block %0d starts before the first reset",
+                  stim.expected_line[block],
+                  block
+                  ));
+        return;
+      end
+
+      header_crossing = stim.expected[block][0][WORD_W-1:HDR_BCID_LSB];
+      crossings_expected++;
+      if (!known) begin
+        crossings_expected_wrong++;
+        log.error("crossing", $sformatf("block %0d: no crossing-zero since reset", block));
+      end else if (header_crossing != BCID_W'(crossing + LATENCY_SLOTS)) begin
+        crossings_expected_wrong++;
+        log.error("crossing", $sformatf(
+                  "block %0d: expected header crossing %0d, input crossing %0d",
+                  block,
+                  header_crossing,
+                  crossing
+                  ));
+      end
+
+      for (int word = 0; word < FRAME_WORDS; word++) begin
+        longint unsigned at = start + longint'(LATENCY_CYCLES) + longint'(word);
+        int slot = int'(at % longint'(OBJ_RING));
+        if (used[slot]) begin
+          log.error("expect", $sformatf(
+                    "block %0d: frame overlaps the frame of block %0d", block, block_of[slot]));
+          continue;
+        end
+        used[slot] = 1'b1;
+        due[slot] = at;
+        block_of[slot] = block;
+        word_of[slot] = word;
+      end
+      state[block] = 1;
+      registered++;
+      recent.push_back(block);
+    endfunction
+
+    function void mismatch(longint unsigned cycle, int block, string text);
+      mismatches++;
+      if (block >= 0) errors[block]++;
+      log.error("mismatch", $sformatf("cycle %0d %s", cycle, text));
+    endfunction
+
+    // a reset ends every frame in flight
+    function void cut();
+      active = 1'b1;
+      for (int slot = 0; slot < OBJ_RING; slot++) begin
+        if (used[slot] && state[block_of[slot]] == 1) begin
+          state[block_of[slot]] = 3;
+          frames_cut++;
+        end
+        used[slot] = 1'b0;
+      end
+    endfunction
+
+    // a cycle outside every block while the slot may run can start a crossing that no obj
+    // line describes, and its frame is not checked
+    function void mark(longint unsigned cycle, bit undescribed);
+      loose[int'(cycle%longint'(OBJ_RING))] = undescribed;
+    endfunction
+
+    function bit described(longint unsigned cycle);
+      for (int back = LATENCY_CYCLES; back < LATENCY_CYCLES + FRAME_WORDS; back++) begin
+        if (cycle >= longint'(back) && loose[int'((cycle-longint'(back))%longint'(OBJ_RING))])
+          return 0;
+      end
+      return 1;
+    endfunction
+
+    function void check(longint unsigned cycle, obj_sample_t observed[OUT_LINKS]);
+      int slot = int'(cycle % longint'(OBJ_RING));
+      if (!active) return;
+
+      if (used[slot] && due[slot] == cycle) begin
+        int block = block_of[slot];
+        int word = word_of[slot];
+        if (observed[0].valid !== 1'b1) begin
+          mismatch(cycle, block, $sformatf("block %0d word %0d obj_valid low", block, word));
+        end
+        if (observed[0].sof !== (word == 0)) begin
+          mismatch(cycle, block, $sformatf(
+                   "block %0d word %0d obj_sof %0d", block, word, observed[0].sof));
+        end
+        for (int link = 0; link < OUT_LINKS; link++) begin
+          logic [WORD_W-1:0] wanted = stim.expected[block][link*FRAME_WORDS+word];
+          if (observed[link].data !== wanted) begin
+            mismatch(cycle, block, $sformatf(
+                     "block %0d link %0d word %0d expected %h seen %h",
+                     block,
+                     link,
+                     word,
+                     wanted,
+                     observed[link].data
+                     ));
+          end
+        end
+        if (word == 0) check_crossing(block, observed);
+        used[slot] = 1'b0;
+        if (word == FRAME_WORDS - 1) begin
+          state[block] = 2;
+          checked++;
+          if (errors[block] == 0) exact++;
+        end
+      end else if (described(cycle)) begin
+        quiet_checked++;
+        if (observed[0].valid !== 1'b0) mismatch(cycle, -1, "obj_valid high outside a frame");
+        if (observed[0].sof !== 1'b0) mismatch(cycle, -1, "obj_sof high outside a frame");
+      end else begin
+        quiet_skipped++;
+      end
+
+      if (observed[0].valid === 1'b1 && observed[0].sof === 1'b1) measure(cycle, observed);
+    endfunction
+
+    function void check_crossing(int block, obj_sample_t observed[OUT_LINKS]);
+      if (input_crossing[block] < 0) return;
+      crossings_seen++;
+      for (int link = 0; link < OUT_LINKS; link++) begin
+        if (observed[link].data[WORD_W-1:HDR_BCID_LSB]
+            !== BCID_W'(input_crossing[block] + LATENCY_SLOTS)) begin
+          crossings_seen_wrong++;
+          break;
+        end
+      end
+    endfunction
+
+    // latency of a header wherever it shows up near its due cycle, matched by crossing number
+    // so that a payload mismatch does not hide the timing
+    function void measure(longint unsigned cycle, obj_sample_t observed[OUT_LINKS]);
+      int best = -1;
+      longint best_distance = 0;
+      while (recent.size() != 0
+             && block_start[recent[0]] + longint'(LATENCY_CYCLES) + longint'(HEADER_SEARCH) < cycle) begin
+        void'(recent.pop_front());
+      end
+      foreach (recent[index]) begin
+        int block = recent[index];
+        longint distance = longint'(cycle) - longint'(block_start[block]) - longint'(LATENCY_CYCLES);
+        bit same = !header_found[block];
+        if (distance < 0) distance = -distance;
+        for (int link = 0; link < OUT_LINKS; link++) begin
+          if (observed[link].data[WORD_W-1:HDR_BCID_LSB]
+              !== stim.expected[block][link*FRAME_WORDS][WORD_W-1:HDR_BCID_LSB]) begin
+            same = 1'b0;
+          end
+        end
+        if (same && distance <= longint'(HEADER_SEARCH) && (best < 0 || distance < best_distance)) begin
+          best = block;
+          best_distance = distance;
+        end
+      end
+      if (best < 0) return;
+      header_found[best] = 1'b1;
+      begin
+        int latency = int'(cycle - block_start[best]);
+        if (latency_min < 0 || latency < latency_min) latency_min = latency;
+        if (latency > latency_max) latency_max = latency;
+        latency_count++;
+      end
+    endfunction
+
+    function int headers_missing();
+      int missing = 0;
+      foreach (state[block]) if (state[block] == 2 && !header_found[block]) missing++;
+      return missing;
+    endfunction
+
+    function int unfinished();
+      int count = 0;
+      foreach (state[block])
+      if (stim.present[block] && (state[block] == 0 || state[block] == 1)) count++;
+      return count;
+    endfunction
+  endclass
+
+  class tb_port_checker;
+    typedef enum int {
+      OUT_OBJ_VALID,
+      OUT_OBJ_SOF,
+      OUT_OBJ_DATA,
+      OUT_TVALID,
+      OUT_TLAST,
+      OUT_TDATA,
+      OUT_THROTTLE,
+      OUT_IRQ,
+      OUT_PRDATA,
+      OUT_PSLVERR,
+      OUT_PREADY,
+      OUTPUTS
+    } output_e;
+
+    virtual tb_l1calo_if vif;
+    tb_log log;
+    string names[OUTPUTS];
+
+    function new(virtual tb_l1calo_if vif, tb_log log);
+      this.vif = vif;
+      this.log = log;
+      names = '{
+          "obj_valid",
+          "obj_sof",
+          "obj_data",
+          "m_axis_tvalid",
+          "m_axis_tlast",
+          "m_axis_tdata",
+          "throttle",
+          "irq",
+          "prdata",
+          "pslverr",
+          "pready"
+      };
+    endfunction
+
+    // strings are only built for a failing cycle
+    function void flag(longint unsigned cycle, string category, logic [OUTPUTS-1:0] faults,
+                       string text);
+      for (int index = 0; index < OUTPUTS; index++) begin
+        if (faults[index])
+          log.error(category, $sformatf("cycle %0d: %s %s", cycle, names[index], text));
+      end
+    endfunction
+
+    // reset_now is the rst of this cycle, reset_sampled that of the one before
+    function void check(longint unsigned cycle, bit reset_now, bit reset_sampled, bit running);
+      logic [OUTPUTS-1:0] faults = '0;
+
+      if (reset_now && vif.pready !== 1'b0) begin
+        log.error("reset", $sformatf("cycle %0d: pready high with rst high", cycle));
+      end
+      if (reset_sampled) begin
+        faults[OUT_OBJ_VALID] = vif.obj_valid !== 1'b0;
+        faults[OUT_OBJ_SOF] = vif.obj_sof !== 1'b0;
+        faults[OUT_OBJ_DATA] = vif.obj_data !== '0;
+        faults[OUT_TVALID] = vif.m_axis_tvalid !== 1'b0;
+        faults[OUT_TLAST] = vif.m_axis_tlast !== 1'b0;
+        faults[OUT_TDATA] = vif.m_axis_tdata !== '0;
+        faults[OUT_THROTTLE] = vif.throttle !== 1'b0;
+        faults[OUT_IRQ] = vif.irq !== 1'b0;
+        faults[OUT_PRDATA] = vif.prdata !== '0;
+        faults[OUT_PSLVERR] = vif.pslverr !== 1'b0;
+        if (faults != 0) flag(cycle, "reset", faults, "not at its idle value after reset");
+        return;
+      end
+      if (!running) return;
+
+      faults[OUT_OBJ_VALID] = $isunknown(vif.obj_valid);
+      faults[OUT_OBJ_SOF] = $isunknown(vif.obj_sof);
+      faults[OUT_OBJ_DATA] = $isunknown(vif.obj_data);
+      faults[OUT_TVALID] = $isunknown(vif.m_axis_tvalid);
+      faults[OUT_TLAST] = $isunknown(vif.m_axis_tlast);
+      faults[OUT_TDATA] = $isunknown(vif.m_axis_tdata);
+      faults[OUT_THROTTLE] = $isunknown(vif.throttle);
+      faults[OUT_IRQ] = $isunknown(vif.irq);
+      faults[OUT_PRDATA] = vif.pready === 1'b1 && $isunknown(vif.prdata);
+      faults[OUT_PSLVERR] = $isunknown(vif.pslverr);
+      faults[OUT_PREADY] = $isunknown(vif.pready);
+      if (faults != 0) flag(cycle, "unknown", faults, "has unknown bits");
+
+      if (vif.pready !== 1'b1 && (vif.prdata !== '0 || vif.pslverr !== 1'b0)) begin
+        log.error("apb idle", $sformatf(
+                  "cycle %0d: prdata %h pslverr %0d without pready", cycle, vif.prdata, vif.pslverr
+                  ));
+      end
+    endfunction
+  endclass
+
+  class tb_env;
+    virtual tb_l1calo_if vif;
+    string test_name;
+    string case_dir;
+    tb_case stim;
+    tb_log log;
+    tb_link_driver links;
+    tb_apb_master apb;
+    tb_axis_sink sink;
+    tb_obj_monitor monitors[OUT_LINKS];
+    tb_scoreboard board;
+    tb_port_checker ports;
+
+    longint unsigned cycle;
+    longint unsigned watchdog;
+    bit finished;
+    bit watchdog_fired;
+    bit loaded;
+
+    int command_index;
+    bit command_running;
+    int remaining;
+    command_kind_e kind;
+    int block;
+    longint unsigned block_start;
+    bit crossing_known;
+    int crossing;
+
+    bit reset_now;
+    bit reset_sampled;
+    bit reset_seen;
+    bit slot_may_run;
+
+    function new(virtual tb_l1calo_if vif);
+      this.vif = vif;
+      log = new();
+      stim = new();
+      test_name = "unnamed";
+      void'($value$plusargs("test=%s", test_name));
+    endfunction
+
+    static function string default_pattern(string test);
+      case (test)
+        "physics", "reconfig", "corners", "restart": return "random";
+        "link_faults", "wrap", "reset_mid": return "stall";
+        default: return "always";
+      endcase
+    endfunction
+
+    function bit load();
+      string pattern = default_pattern(test_name);
+      void'($value$plusargs("ready=%s", pattern));
+      if (pattern != "always" && pattern != "random" && pattern != "stall") begin
+        log.error("setup", $sformatf("unknown ready pattern '%s'", pattern));
+      end
+      if (!$value$plusargs("casedir=%s", case_dir)) begin
+        log.error("setup", "no +casedir given");
+        return 0;
+      end
+      loaded = stim.load(case_dir);
+      links = new(vif, log);
+      apb = new(vif, log);
+      sink = new(vif, log, pattern);
+      foreach (monitors[link]) monitors[link] = new(vif, log, stim.crc, link);
+      board = new(stim, log);
+      ports = new(vif, log);
+      watchdog = stim.fixed_cycles + longint'(stim.blocking_accesses) * BLOCKING_ACCESS_CYCLES
+          + WATCHDOG_MARGIN;
+      foreach (stim.notes[index]) $display("%s", stim.notes[index]);
+      return loaded;
+    endfunction
+
+    function void start_block();
+      block_t current = stim.blocks[block];
+      block_start = cycle;
+      if (current.fast[0][FC_CROSSING_ZERO]) begin
+        crossing_known = 1'b1;
+        crossing = 0;
+      end else if (crossing_known) begin
+        crossing = (crossing + 1) % (1 << BCID_W);
+      end
+      for (int index = 0; index < current.frames; index++) begin
+        frame_t frame = stim.frames[current.first_frame+index];
+        links.put_frame(frame, cycle + longint'(frame.start));
+      end
+      for (int index = 0; index < current.junks; index++) begin
+        junk_t junk = stim.junks[current.first_junk+index];
+        links.put_junk(junk, cycle + longint'(junk.phase));
+      end
+      for (int index = 0; index < current.accesses; index++) begin
+        access_t access = stim.accesses[current.first_access+index];
+        apb.push(access, cycle + longint'(access.phase));
+      end
+      board.register(block, cycle, crossing_known, crossing);
+    endfunction
+
+    // next command whose cycles start now
+    function void next_command();
+      while (!command_running && !finished) begin
+        command_t command;
+        if (command_index >= stim.commands.size()) begin
+          finished = 1'b1;
+          return;
+        end
+        command = stim.commands[command_index];
+        kind = command.kind;
+        remaining = command.count;
+        case (kind)
+          CMD_SLOT: begin
+            block = command.index;
+            start_block();
+          end
+          CMD_WRITE, CMD_READ: apb.push(stim.accesses[command.index], cycle);
+          CMD_RESET: crossing_known = 1'b0;
+          default: ;
+        endcase
+        command_running = kind == CMD_WRITE || kind == CMD_READ || remaining > 0;
+        if (!command_running) begin
+          command_index++;
+          if (kind == CMD_END) finished = 1'b1;
+        end
+      end
+    endfunction
+
+    function void begin_cycle();
+      logic [FAST_CMD_W-1:0] fast = '0;
+      next_command();
+      if (finished) return;
+      reset_now = kind == CMD_RESET;
+      if (kind == CMD_SLOT) fast = stim.blocks[block].fast[int'(cycle-block_start)];
+      if (reset_now && !reset_sampled) links.cut();
+      vif.rst = reset_now;
+      vif.fast_cmd = fast;
+      links.drive(cycle);
+      apb.drive(cycle, reset_now);
+      sink.drive(cycle);
+      if (!reset_now && fast[FC_ACCEPT]) sink.accept_seen = 1'b1;
+      if (reset_now) slot_may_run = 1'b0;
+      else if (fast[FC_CROSSING_ZERO]) slot_may_run = 1'b1;
+      board.mark(cycle, slot_may_run && kind != CMD_SLOT);
+    endfunction
+
+    function void end_cycle();
+      obj_sample_t observed[OUT_LINKS];
+      bit running = reset_seen && !reset_sampled;
+
+      foreach (monitors[link]) observed[link] = monitors[link].observe(cycle);
+      ports.check(cycle, reset_now, reset_sampled, running);
+      // the outputs of the first reset cycle are not checked, because the specification can
+      // be read as asking for idle values there or for the registered state of the cycle before
+      if (reset_now && !reset_sampled) board.cut();
+      else if (!reset_sampled) board.check(cycle, observed);
+      if (reset_sampled) begin
+        sink.reset();
+        foreach (monitors[link]) monitors[link].restart();
+      end
+      if (running) sink.observe(cycle);
+      apb.observe(cycle, reset_now);
+
+      if (reset_sampled) reset_seen = 1'b1;
+      reset_sampled = reset_now;
+      if (kind == CMD_WRITE || kind == CMD_READ) begin
+        if (apb.idle()) command_running = 1'b0;
+      end else begin
+        remaining--;
+        if (remaining == 0) command_running = 1'b0;
+      end
+      if (!command_running) begin
+        command_index++;
+        if (kind == CMD_END) finished = 1'b1;
+      end
+
+      cycle++;
+      if (!finished && cycle >= watchdog) begin
+        watchdog_fired = 1'b1;
+        finished = 1'b1;
+      end
+    endfunction
+
+    function void section(string title, int failures, string text, string category = "");
+      string flag = failures != 0 ? "  << fail" : "";
+      $display("%-18s %s%s", {title, ":"}, text, flag);
+      if (category != "") log.print(category);
+    endfunction
+
+    function bit report();
+      bit passed;
+      bit latency_ok;
+      int unfinished;
+      int missing;
+      string latency_text;
+
+      $display("");
+      $display("test %s, case %s", test_name, case_dir == "" ? "(none)" : case_dir);
+      if (log.total("setup") != 0 || !loaded) begin
+        section("setup", 1, $sformatf("%0d errors", log.total("setup") + stim.errors), "setup");
+        foreach (stim.error_text[index]) $display("  %s", stim.error_text[index]);
+        if (stim.errors > REPORT_LIMIT) $display("  ... %0d more", stim.errors - REPORT_LIMIT);
+        $display("TEST FAILED");
+        return 0;
+      end
+
+      unfinished = board.unfinished();
+      missing = board.headers_missing();
+      latency_ok = board.registered == 0 || (board.latency_count != 0
+                                             && board.latency_min == int'(LATENCY_CYCLES)
+                                             && board.latency_max == int'(LATENCY_CYCLES)
+                                             && missing == 0);
+      latency_text = board.latency_count == 0 ? "no headers measured" : $sformatf(
+          "min %0d max %0d over %0d headers",
+          board.latency_min,
+          board.latency_max,
+          board.latency_count
+      );
+      if (missing != 0)
+        latency_text = {latency_text, $sformatf(", %0d headers not found", missing)};
+
+      section("stimulus", log.total("stimulus"), $sformatf(
+              "%0d cycles, %0d blocks, %0d link frames sent, %0d link words cut by reset, %0d errors",
+              cycle,
+              stim.blocks.size(),
+              links.frames_sent,
+              links.words_cut,
+              log.total(
+                  "stimulus"
+              )
+              ), "stimulus");
+      section("watchdog", int'(watchdog_fired), watchdog_fired ? $sformatf(
+              "fired at cycle %0d in command %0d", cycle, command_index) : $sformatf(
+              "limit %0d cycles", watchdog));
+      section("frames checked", unfinished + log.total("expect"), $sformatf(
+              "%0d of %0d expected, %0d exact, %0d cut by reset, %0d not finished",
+              board.checked,
+              stim.expected_frames,
+              board.exact,
+              board.frames_cut,
+              unfinished
+              ), "expect");
+      section("mismatches", log.total("mismatch"), $sformatf(
+              "%0d, obj_valid low checked in %0d other cycles, not checked in %0d cycles after undescribed crossings",
+              log.total(
+                  "mismatch"
+              ),
+              board.quiet_checked,
+              board.quiet_skipped
+              ), "mismatch");
+      section("latency", int'(!latency_ok), latency_text);
+      section("crossing numbers", board.crossings_expected_wrong + board.crossings_seen_wrong,
+              $sformatf(
+              "expected headers %0d of %0d at input + %0d, seen headers %0d of %0d",
+              board.crossings_expected - board.crossings_expected_wrong,
+              board.crossings_expected,
+              LATENCY_SLOTS,
+              board.crossings_seen - board.crossings_seen_wrong,
+              board.crossings_seen
+              ), "crossing");
+      section("object crc", log.total("object crc"), $sformatf(
+              "%0d frames on link 0, %0d errors", monitors[0].frames, log.total("object crc")),
+              "object crc");
+      section("apb", log.total("apb") + (apb.idle() ? 0 : 1), $sformatf(
+              "%0d accesses, %0d errors, %0d left, %0d aborted by reset, max %0d wait states, %0d blocking writes answered with pslverr",
+              apb.completed,
+              log.total(
+                  "apb"
+              ),
+              apb.queue.size() + (apb.state != tb_apb_master::APB_IDLE),
+              apb.aborted,
+              apb.max_waits,
+              apb.refused_writes
+              ), "apb");
+      section("apb idle", log.total("apb idle"), $sformatf("%0d errors", log.total("apb idle")),
+              "apb idle");
+      section("axis", log.total("axis"), $sformatf(
+              "ready %s, %0d beats, %0d events, %0d errors (contents not checked)",
+              sink.pattern,
+              sink.beats,
+              sink.events,
+              log.total(
+                  "axis"
+              )
+              ), "axis");
+      section("reset values", log.total("reset"), $sformatf("%0d errors", log.total("reset")),
+              "reset");
+      section("unknown bits", log.total("unknown"), $sformatf("%0d errors", log.total("unknown")),
+              "unknown");
+
+      passed = latency_ok && !watchdog_fired && unfinished == 0 && apb.idle()
+          && log.all() == 0 && reset_seen;
+      if (!reset_seen) $display("no reset in the stimulus, outputs were never checked");
+      $display("%s", passed ? "TEST PASSED" : "TEST FAILED");
+      return passed;
+    endfunction
+  endclass
+
+endpackage
