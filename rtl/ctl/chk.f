@@ -1,0 +1,1 @@
+rtl/ctl/il_ctl_chk.sv
