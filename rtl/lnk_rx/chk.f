@@ -1,0 +1,2 @@
+rtl/lnk_rx/il_lnk_rx_link_chk.sv
+rtl/lnk_rx/il_lnk_rx_chk.sv

@@ -1,0 +1,2 @@
+rtl/lnk_rx/il_lnk_rx_link.sv
+rtl/lnk_rx/il_lnk_rx.sv

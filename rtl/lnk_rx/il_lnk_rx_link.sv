@@ -1,0 +1,218 @@
+module il_lnk_rx_link
+  import il_pkg::*;
+#(
+    parameter int unsigned COLS = FULL_COLS,
+    parameter int unsigned COLUMN = 0,
+    localparam int unsigned BUFFERS = 3,
+    localparam int unsigned BUFFER_W = 2,
+    localparam int unsigned POSITION_W = PHASE_W,
+    // payload words whose column lies inside the grid, always the leading ones
+    localparam int unsigned STORED_WORDS =
+        (COLS <= COLUMN) ? 0 :
+        ((COLS - COLUMN + COLUMNS_PER_WORD - 1) / COLUMNS_PER_WORD > PAYLOAD_WORDS) ? PAYLOAD_WORDS :
+        (COLS - COLUMN + COLUMNS_PER_WORD - 1) / COLUMNS_PER_WORD
+) (
+    input  logic                                                 clk,
+    input  logic                                                 rst,
+    input  logic         [         WORD_W-1:0]                   word,
+    input  logic                                                 valid,
+    input  logic                                                 sof,
+    input  logic                                                 running,
+    input  logic                                                 slot_start,
+    input  logic                                                 crossing_zero,
+    input  logic         [         BCID_W-1:0]                   bcid,
+    input  logic                                                 masked,
+    input  logic         [       BUFFER_W-1:0]                   write_buffer,
+    input  logic                                                 release_load,
+    input  logic                                                 release_masked,
+    input  logic         [       BUFFER_W-1:0]                   release_buffer,
+    input  logic                                                 read_enable,
+    input  logic         [       BUFFER_W-1:0]                   read_buffer,
+    input  logic         [   WORD_INDEX_W-1:0]                   read_group,
+    output link_status_e                                         status,
+    output logic         [TOWERS_PER_WORD-1:0][TOWER_CODE_W-1:0] read_word,
+    output logic         [TOWERS_PER_WORD-1:0]                   read_nonzero
+);
+
+  localparam logic [POSITION_W-1:0] LAST_POSITION = POSITION_W'(PAYLOAD_WORDS);
+
+  typedef enum logic [1:0] {
+    STATE_DOWN,
+    STATE_ACQUIRE,
+    STATE_ALIGNED
+  } link_state_e;
+
+  link_state_e state;
+  logic [POSITION_W-1:0] position;
+  logic [BUFFER_W-1:0] window_buffer;
+  logic [CRC_W-1:0] header_crc;
+  logic header_mismatch;
+  logic [CRC_W-1:0] crc;
+  logic [CRC_W-1:0] crc_final;
+  logic crc_match;
+  logic acquire_pass;
+
+  logic header_seen;
+  logic payload_seen;
+  logic at_header;
+  logic in_payload;
+  logic acquire_start;
+  logic header_accept;
+  logic payload_accept;
+  logic last_word;
+  logic frame_break;
+
+  logic [BUFFERS-1:0] complete;
+  logic [BUFFERS-1:0] crc_error;
+  logic [BUFFERS-1:0] crossing_error;
+  link_status_e verdict;
+
+  logic [BUFFERS-1:0][STORED_WORDS-1:0][TOWERS_PER_WORD-1:0][TOWER_CODE_W-1:0] payload;
+  logic [BUFFERS-1:0][STORED_WORDS-1:0][TOWERS_PER_WORD-1:0] payload_nonzero;
+
+  // frame position
+  assign header_seen = valid && sof;
+  assign payload_seen = valid && !sof;
+  assign at_header = running && state == STATE_ALIGNED && position == '0;
+  assign in_payload = running && state != STATE_DOWN && position != '0;
+  assign acquire_start = running && state == STATE_DOWN && crossing_zero && header_seen && !masked;
+  assign header_accept = acquire_start || (at_header && header_seen && !masked);
+  assign payload_accept = in_payload && payload_seen;
+  assign last_word = payload_accept && position == LAST_POSITION;
+
+  // a masked crossing takes the link down at its header position like a broken frame
+  assign frame_break = (at_header && !(header_seen && !masked)) || (in_payload && !payload_seen);
+
+  // crc check
+  assign crc_final = crc16_word(crc, word);
+  assign crc_match = crc_final == header_crc;
+  assign acquire_pass = crc_match && !header_mismatch;
+
+  // alignment state
+  always_ff @(posedge clk) begin
+    if (rst || !running) begin
+      state <= STATE_DOWN;
+    end else begin
+      unique case (state)
+        STATE_DOWN: begin
+          if (acquire_start) begin
+            state <= STATE_ACQUIRE;
+          end
+        end
+        STATE_ACQUIRE: begin
+          if (frame_break) begin
+            state <= STATE_DOWN;
+          end else if (last_word) begin
+            state <= acquire_pass ? STATE_ALIGNED : STATE_DOWN;
+          end
+        end
+        STATE_ALIGNED: begin
+          if (frame_break) begin
+            state <= STATE_DOWN;
+          end
+        end
+        default: state <= STATE_DOWN;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      position <= '0;
+    end else if (header_accept) begin
+      position <= POSITION_W'(1);
+    end else if (payload_accept) begin
+      position <= last_word ? '0 : position + POSITION_W'(1);
+    end
+  end
+
+  // header and running crc
+  always_ff @(posedge clk) begin
+    if (header_accept) begin
+      header_crc <= word[HDR_CRC_LSB+:CRC_W];
+      header_mismatch <= word[HDR_BCID_LSB+:BCID_W] != bcid;
+      window_buffer <= write_buffer;
+      crc <= CRC_INIT;
+    end else if (payload_accept) begin
+      crc <= crc_final;
+    end
+  end
+
+  // payload buffers, zero towers leave their data flops alone
+  always_ff @(posedge clk) begin
+    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+      for (int index = 0; index < STORED_WORDS; index++) begin
+        if (payload_accept && window_buffer == BUFFER_W'(buffer)
+            && position == POSITION_W'(index + 1)) begin
+          for (int half = 0; half < TOWERS_PER_WORD; half++) begin
+            payload_nonzero[buffer][index][half] <= word[half*TOWER_CODE_W+:TOWER_CODE_W] != '0;
+            if (word[half*TOWER_CODE_W+:TOWER_CODE_W] != '0) begin
+              payload[buffer][index][half] <= word[half*TOWER_CODE_W+:TOWER_CODE_W];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // frame verdict per buffer
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      complete <= '0;
+      crc_error <= '0;
+      crossing_error <= '0;
+    end else begin
+      for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+        if (last_word && window_buffer == BUFFER_W'(buffer)) begin
+          complete[buffer] <= state == STATE_ALIGNED || acquire_pass;
+          crc_error[buffer] <= state == STATE_ALIGNED && !crc_match;
+          crossing_error[buffer] <= state == STATE_ALIGNED && header_mismatch;
+        end else if (slot_start && write_buffer == BUFFER_W'(buffer)) begin
+          complete[buffer] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // release register
+  always_comb begin
+    if (release_masked) begin
+      verdict = LINK_MASKED;
+    end else if (!complete[release_buffer]) begin
+      verdict = LINK_DOWN;
+    end else if (crc_error[release_buffer]) begin
+      verdict = LINK_CRC_ERR;
+    end else if (crossing_error[release_buffer]) begin
+      verdict = LINK_BCID_ERR;
+    end else begin
+      verdict = LINK_GOOD;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      status <= LINK_DOWN;
+    end else if (release_load) begin
+      status <= verdict;
+    end
+  end
+
+  // read port
+  always_comb begin
+    read_word = '0;
+    read_nonzero = '0;
+    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+      for (int index = 0; index < STORED_WORDS; index++) begin
+        for (int half = 0; half < TOWERS_PER_WORD; half++) begin
+          if (read_enable && read_buffer == BUFFER_W'(buffer)
+              && read_group == WORD_INDEX_W'(index)
+              && payload_nonzero[buffer][index][half]) begin
+            read_word[half] = read_word[half] | payload[buffer][index][half];
+            read_nonzero[half] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+endmodule
