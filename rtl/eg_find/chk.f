@@ -1,0 +1,1 @@
+rtl/eg_find/il_eg_find_chk.sv
