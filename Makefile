@@ -11,10 +11,10 @@ SEED ?= 1
 TESTS ?=
 RUN_TESTS := $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --seed $(SEED)
 
-.PHONY: help lint elab test formal mutants mutants-ci synth pnr model coverage ci clean
+.PHONY: help lint elab test formal mutants mutants-ci synth pnr coverage ci clean
 
 help:
-	@echo "targets: lint elab test test-<unit> formal mutants mutants-ci synth pnr model coverage ci clean"
+	@echo "targets: lint elab test test-<unit> formal mutants mutants-ci synth pnr coverage ci clean"
 	@echo "options: TESTS=\"<test> ...\" JOBS=<n> SEED=<n>"
 
 lint:
@@ -73,12 +73,6 @@ pnr:
 	fi
 	bash syn/pnr.sh
 
-model:
-	@if [ ! -d dv/murphi ]; then \
-	  echo "error: dv/murphi does not exist, there is no protocol model to check"; \
-	  exit 1; \
-	fi
-	$(MAKE) -C dv/murphi
 
 coverage:
 	@echo "error: coverage is not set up"

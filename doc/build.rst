@@ -71,9 +71,6 @@ Targets
    * - ``make synth``, ``make pnr``
      - ``syn/synth.sh`` and ``syn/pnr.sh``
      - set by the scripts
-   * - ``make model``
-     - ``make -C dv/murphi``
-     - set by ``dv/murphi``
    * - ``make coverage``
      - nothing yet, the target fails with a message
      -

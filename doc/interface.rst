@@ -221,8 +221,9 @@ any combination in one sample has the effect of each bit alone.
 
 A crossing-zero sampled while the slot runs at a phase other than 0 is ignored,
 counted in ``CZ_IGNORED_COUNT`` and raises ``IRQ_STATUS.CZ_IGNORED``. The other
-three bits are ignored at phases other than 0. Before the slot has started,
-only crossing-zero is acted on.
+three bits are ignored at phases other than 0. Before the slot has started they
+are ignored too, except in the cycle of the crossing-zero that starts it, which
+is phase 0 of slot 0.
 
 Restart
 ~~~~~~~
@@ -233,9 +234,11 @@ but carry no crossing, so every crossing already started leaves the chip intact.
 During these six slots ``STATUS.DRAINING`` is set, crossing-zeros are ignored
 and counted, and the other fast commands act as usual. At the cycle that would
 be phase 0 of slot k + 7 the slot stops, ``STATUS.WAITING`` is set and every
-link is marked down. The next crossing-zero starts the slot again as after
-reset, as crossing 0, and the links align on it. The slot index continues from
-its value at the stop. A restart request while draining or waiting is ignored.
+link is marked down. A crossing-zero in that cycle is ignored and counted. The
+next crossing-zero starts the slot again as after reset, as crossing 0, and the
+links align on it. The slot index is not reloaded, so the first slot after the
+restart has the index that slot k + 7 would have had. A restart request while
+draining or waiting is ignored.
 
 Latency
 ~~~~~~~
@@ -348,7 +351,9 @@ at a crossing-zero: if, in the slot of the crossing-zero, its header arrives
 with ``link_sof`` high at t + s with s from 0 to 8, the nine words are
 consecutive with ``link_valid`` high, the header crossing number is 0 and the
 CRC is correct, the link is aligned with skew s from that crossing on, and that
-crossing is good. Otherwise it stays down until the next crossing-zero.
+crossing is good. The first header with ``link_sof`` high in that slot decides.
+Otherwise it stays down, with status down for that crossing, until the next
+crossing-zero.
 
 An aligned link with skew s expects the frame of crossing N with its header at
 t(N) + s and its payload words at t(N) + s + w. The frame of crossing N is
@@ -406,7 +411,8 @@ of a bad link reach every consumer as bad towers (see `Tower calibration`_),
 never partly.
 
 Pattern injection replaces the payload of the selected links in an injected
-crossing and reports those links good (see `Monitoring`_).
+crossing and reports those links good whatever their own status and mask (see
+`Monitoring`_).
 
 Tower calibration
 -----------------
@@ -701,9 +707,10 @@ j + 6, without another resync. A resync while a commit is deferred, or with
 no crossing of the bank being overwritten is still in the chip.
 
 While the slot is stopped or waiting, setting ``COMMIT_REQUEST`` commits at
-once: the shadow is copied into both banks in the next cycle and
-``COMMIT_REQUEST`` clears. This is how the chip is configured before the first
-crossing-zero.
+once: the shadow is copied into both banks in the next cycle,
+``COMMIT_REQUEST`` clears, ``COMMIT_COUNT`` counts and ``IRQ_STATUS.COMMIT_DONE``
+is set. The epoch does not change. This is how the chip is configured before
+the first crossing-zero.
 
 Readout settings (``READOUT``) are taken from the bank of the accept's slot when
 the accept is sampled, so pending accepts keep the window they were accepted
@@ -745,8 +752,8 @@ committed at a resync).
      - commit request (reads 1 until committed), restart request (reads 0)
    * - 0x0008
      - ``STATUS``
-     - 0 running, 1 draining, 2 waiting, 3 commit pending, 4 commit deferred,
-       5 epoch
+     - 0 running (also while draining), 1 draining, 2 waiting, 3 commit
+       pending, 4 commit deferred, 5 epoch
      - RO
      - 0x04
      - slot and commit state
@@ -907,9 +914,12 @@ APB4 slave
 
 Every control and shadow register access completes in its first access-phase
 cycle: ``pready`` is high in the access phase (``psel`` and ``penable`` high)
-unless ``rst`` is high in that cycle. Accesses to the readout and monitoring
-ranges may take wait states. ``pslverr`` and ``prdata`` are valid in the cycle
-in which ``pready`` is high and are 0 otherwise. ``pprot`` is ignored.
+unless ``rst`` is high in that cycle. An access held in its access phase through
+a reset completes in the first cycle after the reset. Accesses to the readout
+and monitoring ranges take at least one wait state. ``pslverr`` and ``prdata``
+are valid in the cycle in which ``pready`` is high and are 0 otherwise. A read
+returns the value the register holds in the cycle of the completing access
+phase. ``pprot`` is ignored.
 
 Readout
 -------

@@ -18,5 +18,15 @@ rtl/lib/il_ram_1p.sv
 rtl/lib/il_ram_1r1w.sv
 rtl/lib/il_clock_gate.sv
 
+// units
+-f rtl/ctl/files.f
+-f rtl/lnk_rx/files.f
+-f rtl/twr_cal/files.f
+-f rtl/eg_find/files.f
+-f rtl/jet_find/files.f
+-f rtl/esum/files.f
+-f rtl/obj_sort/files.f
+-f rtl/out_fmt/files.f
+
 // top
 rtl/il_l1calo.sv

@@ -196,7 +196,28 @@ module il_l1calo
   assign readout_bus.ready = 1'b1;
   assign readout_bus.read_data = '0;
   assign readout_bus.error = 1'b1;
-  assign irq_event = '0;
+  // link error interrupt from the released statuses
+  logic link_error;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      link_error <= 1'b0;
+    end else begin
+      link_error <= 1'b0;
+      if (column.valid && column.group == '0) begin
+        for (int link = 0; link < LINKS; link++) begin
+          if (column.status[link] inside {LINK_CRC_ERR, LINK_BCID_ERR}) begin
+            link_error <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_LINK_ERROR] = link_error;
+  end
   assign m_axis_tdata = '0;
   assign m_axis_tvalid = 1'b0;
   assign m_axis_tlast = 1'b0;

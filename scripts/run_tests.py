@@ -28,6 +28,10 @@ VERILATOR_FLAGS = [
     "--x-initial", "unique",
     "--timescale", "1ns/1ps",
     "-Wno-fatal",
+    # large unrolled units make single C++ files that take gcc many minutes at -Os
+    "--output-split", "4000",
+    "--output-split-cfuncs", "400",
+    "-CFLAGS", "-O1",
 ]
 
 

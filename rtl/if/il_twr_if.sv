@@ -10,11 +10,15 @@ interface il_twr_if #(
   logic [COLUMNS_PER_WORD-1:0][ROWS-1:0][CLASS_W-1:0]     eg_class;
   logic [COLUMNS_PER_WORD-1:0][ROWS-1:0][ET_W-1:0]        eg_et;
   logic [COLUMNS_PER_WORD-1:0][ROWS-1:0]                  eg_saturated;
+  // eg_et is nonzero
   logic [COLUMNS_PER_WORD-1:0][ROWS-1:0]                  eg_nonzero;
   logic [COLUMNS_PER_WORD-1:0][ROWS-1:0][TOWER_ET_W-1:0]  tower_et;
   logic [COLUMNS_PER_WORD-1:0][ROWS-1:0]                  tower_saturated;
+  // tower_et is nonzero
   logic [COLUMNS_PER_WORD-1:0][ROWS-1:0]                  tower_nonzero;
+  // every eg_class of the column is 0
   logic [COLUMNS_PER_WORD-1:0]                            column_eg_quiet;
+  // every tower_et of the column is 0
   logic [COLUMNS_PER_WORD-1:0]                            column_et_zero;
   logic [LINKS-1:0]                                       link_bad;
 
