@@ -1,0 +1,1 @@
+rtl/jet_find/il_jet_find.sv
