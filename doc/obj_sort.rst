@@ -1,0 +1,159 @@
+il_obj_sort
+===========
+
+``il_obj_sort`` selects the twelve highest e/γ candidates and the eight highest
+jets of every crossing, ordered as the specification requires in section
+"Object selection". The e/γ stream and the jet stream have one selection
+pipeline each (``il_obj_sort_list``), and a pair stage joins their finished
+lists into one ``objects`` beat per crossing.
+
+Sort entries
+------------
+
+Every candidate becomes an entry whose top bits are its key: a valid bit, the
+ET, and the inverted region index or jet position. One unsigned comparison of
+the key therefore orders by ET and then by the lower index, and no two valid
+entries are equal. A region with a code other than 1 to 6, or a jet position
+without ``is_jet``, becomes an all-zero entry, which sorts below every
+candidate and leaves an output slot at zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Key bits
+     - Entry bits
+     - Index
+   * - e/γ
+     - 21
+     - 25 (key, code, saturated)
+     - r = (CORE/2)·ρ + κ
+   * - jets
+     - 26
+     - 27 (key, saturated)
+     - p = (CORE/2)·i' + j'
+
+Selection pipeline
+------------------
+
+Each beat brings a group of ``CORE/2`` candidates, eight in the full build. The
+group is sorted by a bitonic sorter of six compare-exchange layers in three
+stages. The sorted group is then merged into a running top list by a bitonic
+merge of four layers in two stages, and the list is written back. Because the
+merge takes two cycles, two running lists are kept, one for the even and one for
+the odd columns, and each is updated at most every other cycle. The first beat
+of each list in a crossing merges into an empty list, which clears it. After the
+last beat the two lists are merged by the same four-layer network in two stages,
+and the finished list is held until the pair stage takes it.
+
+The e/γ lists hold 12 entries in a network of 16 positions. Where one of the four
+entries that meet in the first bitonic layer is known to be an empty pad, the
+half-cleaner and that layer fold into one layer of three-entry nodes (two
+comparisons side by side and a three-way select). This keeps the e/γ merge at
+four layers. The jet lists fill their eight positions, so the jet merge is a
+half-cleaner followed by three layers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Network
+     - Layers
+     - Stages
+   * - group sort of 8
+     - 6
+     - 3
+   * - e/γ merge of 8 into 12, and of 12 with 12
+     - folded layer, then distances 4, 2, 1
+     - 2
+   * - jet merge of 8 into 8, and of 8 with 8
+     - half-cleaner, then distances 4, 2, 1
+     - 2
+
+In the reduced build a group holds one candidate, the group sorter is empty,
+only one running list is used and the final merge takes an empty second list.
+
+Streams and pairing
+-------------------
+
+Each stream takes one beat per cycle, with any spacing between beats and between
+crossings. Its beats of a crossing must come in column order from column 0,
+because columns 0 and 1 start the running lists. The two streams are
+independent, and their finished lists are paired in arrival order. Each stream
+holds one finished list, so a stream must not finish crossing N + 1 before the
+other stream has delivered its last beat of crossing N. In the chip the jet
+stream ends at t(N) + 36 and the region stream by t(N) + 40, so this holds with a
+slot to spare.
+
+Timing
+------
+
+The ``objects`` beat is presented a fixed number of cycles after the later of
+the two last beats of its crossing, measured by ``make test-obj_sort``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cycles after the later last beat
+     - With last beats by t(N) + 40
+   * - full
+     - 8
+     - t(N) + 48
+   * - reduced
+     - 5
+     - t(N) + 45
+
+Power
+-----
+
+Pipeline registers load only with a valid beat, the running lists only when
+they are written, the held list only when it is finished, and the ``objects``
+data only when a pair is taken.
+
+Reset
+-----
+
+Reset clears every valid flag and the held lists. Entries in flight are dropped.
+A crossing must start again from column 0 after reset.
+
+Checker
+-------
+
+``il_obj_sort_chk`` is bound to every instance. It keeps the cycle and tag of the
+last beats of each stream in arrival order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``objects_on_time``, ``objects_expected``
+     - one ``objects`` beat per crossing, exactly ``OUTPUT_LATENCY`` cycles after
+       the later of its two last beats, and no other
+   * - ``objects_tag_match``, ``pair_tags_match``
+     - the beat and both held lists carry the tag of the crossing
+   * - ``eg_order``, ``jet_order``
+     - valid entries first, strictly ordered by ET and then by lower index
+   * - ``eg_empty_zero``, ``jet_empty_zero``, ``eg_code``
+     - unused entries are zero, and e/γ objects have a code of 1 to 6
+   * - ``finish_room``, ``objects_known``
+     - the checker's own queue has room, and the beat has no unknown bits
+
+Testbench
+---------
+
+``tb_obj_sort`` runs the full build and the reduced build side by side against a
+plain insertion sort of all candidates. Non-candidates carry random junk keys.
+Every ``objects`` beat is compared in full, and its latency must match that of
+every earlier crossing and stay within nine cycles of the later last beat.
+
+Directed cases cover all keys equal, equal keys in alternate columns (so ties
+cross the two running lists), 0, 1, 5, 11, 12 and 13 e/γ candidates with 0, 1,
+3, 7, 8 and 9 jets, one stream empty, saturated keys (cluster ET 16,380 and
+16,383, jet ET up to 2^19 − 1) with many equal values, a single candidate at
+every row and column, rankings that draw the winners from every group position,
+and keys one apart. Random crossings follow on a fixed seed: at the chip's pace
+with the jet stream three cycles ahead, at the full rate of one beat per cycle
+per stream with the streams aligned and skewed by up to seven cycles either way,
+and scattered with random gaps. Reset is applied at the first beat, in the
+middle and past the end of a crossing's beats, with earlier crossings in flight.

@@ -1,0 +1,580 @@
+module tb_obj_sort_env
+  import il_pkg::*;
+#(
+    parameter int unsigned REGION_ROWS = 8,
+    parameter int unsigned PLANES = FULL_PLANES,
+    parameter int unsigned SEED = 1,
+    parameter int unsigned RANDOM_CROSSINGS = 400
+) (
+    input  logic        clk,
+    output logic        done,
+    output int unsigned errors
+);
+
+  localparam int unsigned BEATS = REGION_ROWS;
+  localparam int unsigned LAST_BEAT_OFFSET = 40;
+  localparam int unsigned OBJECTS_OFFSET = 49;
+  localparam int unsigned MAX_CLUSTER_ET = 2 ** CLUSTER_ET_W - 1;
+  localparam int unsigned MAX_JET_ET = 2 ** WINDOW_ET_W - 1;
+
+  // loop bounds held in variables, so that testbench loops stay loops in the compiled model
+  int unsigned rows = REGION_ROWS;
+  int unsigned beats = BEATS;
+  int unsigned eg_objects = EG_OBJECTS;
+  int unsigned jet_objects = JET_OBJECTS;
+
+  logic rst;
+  int unsigned cycle = 0;
+  int unsigned crossings_checked = 0;
+  int unsigned eg_seen = 0;
+  int unsigned jets_seen = 0;
+
+  il_eg_if #(
+      .REGION_ROWS(REGION_ROWS),
+      .PLANES     (PLANES)
+  ) region ();
+  il_jet_if #(.JET_ROWS(REGION_ROWS)) jet ();
+  il_obj_if objects ();
+
+  il_obj_sort #(
+      .REGION_ROWS(REGION_ROWS),
+      .PLANES     (PLANES)
+  ) dut (
+      .clk    (clk),
+      .rst    (rst),
+      .region (region.sink),
+      .jet    (jet.sink),
+      .objects(objects.source)
+  );
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // stimulus random numbers, independent of the simulator seed
+  logic [31:0] random_state = 32'(SEED) * 32'h9E37_79B9 + 32'h2545_F491;
+
+  function automatic int unsigned next_random();
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    return random_state;
+  endfunction
+
+  function automatic int unsigned pick(int unsigned limit);
+    return next_random() % (limit + 1);
+  endfunction
+
+  // one crossing: candidates of both streams, beat cycles and the expected lists
+  class crossing_c;
+    string name;
+    tag_t tag;
+    int unsigned code[BEATS][REGION_ROWS];
+    int unsigned cluster_et[BEATS][REGION_ROWS];
+    bit region_saturated[BEATS][REGION_ROWS];
+    bit is_jet[BEATS][REGION_ROWS];
+    int unsigned jet_et[BEATS][REGION_ROWS];
+    bit jet_saturated[BEATS][REGION_ROWS];
+    int unsigned eg_cycle[BEATS];
+    int unsigned jet_cycle[BEATS];
+    eg_object_t [EG_OBJECTS-1:0] eg_expected;
+    jet_object_t [JET_OBJECTS-1:0] jet_expected;
+
+    function new(string label);
+      name = label;
+    endfunction
+  endclass
+
+  // plain sorting reference: higher key first, lower index first on equal keys
+  typedef struct {
+    int unsigned key;
+    int unsigned index;
+    int unsigned code;
+    bit saturated;
+  } candidate_t;
+
+  function automatic bit ranks_above(candidate_t first, candidate_t second);
+    return first.key > second.key || (first.key == second.key && first.index < second.index);
+  endfunction
+
+  function automatic void insertion_sort(ref candidate_t list[$]);
+    candidate_t moving;
+    for (int a = 1; a < list.size(); a++) begin
+      for (int b = a; b > 0 && ranks_above(list[b], list[b-1]); b--) begin
+        moving = list[b];
+        list[b] = list[b-1];
+        list[b-1] = moving;
+      end
+    end
+  endfunction
+
+  function automatic void reference(crossing_c x);
+    candidate_t eg_list [$];
+    candidate_t jet_list[$];
+    candidate_t entry;
+    for (int unsigned c = 0; c < beats; c++) begin
+      for (int unsigned r = 0; r < rows; r++) begin
+        if (x.code[c][r] >= 1 && x.code[c][r] <= 6) begin
+          entry.key = x.cluster_et[c][r];
+          entry.index = REGION_ROWS * r + c;
+          entry.code = x.code[c][r];
+          entry.saturated = x.region_saturated[c][r];
+          eg_list.push_back(entry);
+        end
+        if (x.is_jet[c][r]) begin
+          entry.key = x.jet_et[c][r];
+          entry.index = REGION_ROWS * r + c;
+          entry.code = 0;
+          entry.saturated = x.jet_saturated[c][r];
+          jet_list.push_back(entry);
+        end
+      end
+    end
+    insertion_sort(eg_list);
+    insertion_sort(jet_list);
+    x.eg_expected  = '0;
+    x.jet_expected = '0;
+    for (int unsigned k = 0; k < eg_objects && k < eg_list.size(); k++) begin
+      x.eg_expected[k].valid = 1'b1;
+      x.eg_expected[k].code = REGION_CODE_W'(eg_list[k].code);
+      x.eg_expected[k].region = REGION_INDEX_W'(eg_list[k].index);
+      x.eg_expected[k].saturated = eg_list[k].saturated;
+      x.eg_expected[k].et = CLUSTER_ET_W'(eg_list[k].key);
+    end
+    for (int unsigned k = 0; k < jet_objects && k < jet_list.size(); k++) begin
+      x.jet_expected[k].valid = 1'b1;
+      x.jet_expected[k].position = JET_INDEX_W'(jet_list[k].index);
+      x.jet_expected[k].saturated = jet_list[k].saturated;
+      x.jet_expected[k].et = WINDOW_ET_W'(jet_list[k].key);
+    end
+  endfunction
+
+  // crossings, and each stream's next free cycle
+  crossing_c queued[$];
+  crossing_c pending[$];
+  int unsigned crossing_number = 0;
+  int unsigned eg_next = 0;
+  int unsigned jet_next = 0;
+  int unsigned eg_last = 0;
+  int unsigned jet_last = 0;
+
+  function automatic crossing_c blank(string name);
+    crossing_c x;
+    x = new(name);
+    for (int unsigned c = 0; c < beats; c++) begin
+      for (int unsigned r = 0; r < rows; r++) begin
+        // junk keys behind the non-candidates
+        x.code[c][r] = pick(1) == 0 ? 0 : 7;
+        x.cluster_et[c][r] = pick(MAX_CLUSTER_ET);
+        x.region_saturated[c][r] = pick(1) == 1;
+        x.is_jet[c][r] = 0;
+        x.jet_et[c][r] = pick(MAX_JET_ET);
+        x.jet_saturated[c][r] = pick(1) == 1;
+      end
+    end
+    return x;
+  endfunction
+
+  function automatic void add_eg(crossing_c x, int unsigned c, int unsigned r, int unsigned et,
+                                 bit hot = 0);
+    x.code[c][r] = 1 + pick(5);
+    x.cluster_et[c][r] = et;
+    x.region_saturated[c][r] = hot;
+  endfunction
+
+  function automatic void add_jet(crossing_c x, int unsigned c, int unsigned r, int unsigned et,
+                                  bit hot = 0);
+    x.is_jet[c][r] = 1;
+    x.jet_et[c][r] = et;
+    x.jet_saturated[c][r] = hot;
+  endfunction
+
+  // beat cycles: each stream in order, both lists of a crossing done before either stream
+  // finishes its next crossing
+  typedef enum {
+    CHIP_PACE,
+    FULL_RATE,
+    SCATTERED
+  } pace_e;
+
+  function automatic void schedule(crossing_c x, pace_e pace, int skew);
+    int unsigned eg_start, jet_start, gap;
+    case (pace)
+      CHIP_PACE: begin
+        eg_start = eg_next + PHASES - BEATS;
+        jet_start = eg_start + 32'(skew);
+        gap = 0;
+      end
+      FULL_RATE: begin
+        eg_start = eg_next;
+        jet_start = eg_start + 32'(skew);
+        gap = 0;
+      end
+      default: begin
+        eg_start = eg_next + pick(3);
+        jet_start = jet_next + pick(3);
+        gap = 2;
+      end
+    endcase
+    if (jet_start < jet_next) jet_start = jet_next;
+    if (eg_start < eg_next) eg_start = eg_next;
+    for (int unsigned c = 0; c < beats; c++) begin
+      x.eg_cycle[c]  = eg_start;
+      x.jet_cycle[c] = jet_start;
+      eg_start += 1 + (gap == 0 ? 0 : (pick(3) == 0 ? pick(gap) : 0));
+      jet_start += 1 + (gap == 0 ? 0 : (pick(3) == 0 ? pick(gap) : 0));
+    end
+    if (crossing_number > 0) begin
+      if (x.eg_cycle[BEATS-1] <= jet_last) begin
+        x.eg_cycle[BEATS-1] = jet_last + 1;
+      end
+      if (x.jet_cycle[BEATS-1] <= eg_last) begin
+        x.jet_cycle[BEATS-1] = eg_last + 1;
+      end
+    end
+    eg_last  = x.eg_cycle[BEATS-1];
+    jet_last = x.jet_cycle[BEATS-1];
+    eg_next  = eg_last + 1;
+    jet_next = jet_last + 1;
+  endfunction
+
+  function automatic void queue(crossing_c x, pace_e pace = FULL_RATE, int skew = 0);
+    x.tag.valid = 1'b1;
+    x.tag.bcid  = BCID_W'(crossing_number * 3);
+    x.tag.slot  = SLOT_INDEX_W'(crossing_number);
+    x.tag.epoch = crossing_number[2];
+    schedule(x, pace, skew);
+    crossing_number++;
+    reference(x);
+    queued.push_back(x);
+  endfunction
+
+  // drive every queued crossing, both streams at once
+  task automatic drive_region(crossing_c list[$]);
+    foreach (list[k]) begin
+      for (int unsigned c = 0; c < beats; c++) begin
+        while (cycle < list[k].eg_cycle[c]) begin
+          region.valid = 1'b0;
+          region.region_col = REGION_INDEX_W'(next_random());
+          @(negedge clk);
+        end
+        if (c == 0) pending.push_back(list[k]);
+        region.valid = 1'b1;
+        region.tag = list[k].tag;
+        region.region_col = REGION_INDEX_W'(c);
+        for (int unsigned r = 0; r < rows; r++) begin
+          region.code[r] = REGION_CODE_W'(list[k].code[c][r]);
+          region.cluster_et[r] = CLUSTER_ET_W'(list[k].cluster_et[c][r]);
+          region.saturated[r] = list[k].region_saturated[c][r];
+          region.quiet[r] = list[k].code[c][r] == 0;
+        end
+        region.plane_flag = (PLANES * REGION_ROWS)'(next_random());
+        @(negedge clk);
+      end
+    end
+    region.valid = 1'b0;
+  endtask
+
+  task automatic drive_jet(crossing_c list[$]);
+    foreach (list[k]) begin
+      for (int unsigned c = 0; c < beats; c++) begin
+        while (cycle < list[k].jet_cycle[c]) begin
+          jet.valid   = 1'b0;
+          jet.jet_col = JET_INDEX_W'(next_random());
+          @(negedge clk);
+        end
+        jet.valid = 1'b1;
+        jet.tag = list[k].tag;
+        jet.jet_col = JET_INDEX_W'(c);
+        for (int unsigned r = 0; r < rows; r++) begin
+          jet.is_jet[r] = list[k].is_jet[c][r];
+          jet.et[r] = WINDOW_ET_W'(list[k].jet_et[c][r]);
+          jet.saturated[r] = list[k].jet_saturated[c][r];
+        end
+        @(negedge clk);
+      end
+    end
+    jet.valid = 1'b0;
+  endtask
+
+  task automatic run_queued();
+    crossing_c list[$];
+    list = queued;
+    queued.delete();
+    fork
+      drive_region(list);
+      drive_jet(list);
+    join
+  endtask
+
+  task automatic drain();
+    run_queued();
+    while (pending.size() != 0) @(negedge clk);
+    eg_next  = cycle + 1;
+    jet_next = cycle + 1;
+  endtask
+
+  // objects monitor
+  int latency = -1;
+
+  always @(negedge clk) begin
+    if (!rst && pending.size() != 0) begin
+      crossing_c   x;
+      int unsigned finish;
+      x = pending[0];
+      finish = x.eg_cycle[BEATS-1] > x.jet_cycle[BEATS-1] ? x.eg_cycle[BEATS-1] :
+          x.jet_cycle[BEATS-1];
+      if (objects.valid) begin
+        if (objects.tag !== x.tag) begin
+          errors++;
+          $display("error: %s: objects tag %h, expected %h", x.name, objects.tag, x.tag);
+        end
+        for (int unsigned k = 0; k < eg_objects; k++) begin
+          if (objects.eg[k] !== x.eg_expected[k]) begin
+            errors++;
+            $display("error: %s: e/gamma %0d is %h, expected %h", x.name, k, objects.eg[k],
+                     x.eg_expected[k]);
+          end
+          eg_seen += 32'(x.eg_expected[k].valid);
+        end
+        for (int unsigned k = 0; k < jet_objects; k++) begin
+          if (objects.jet[k] !== x.jet_expected[k]) begin
+            errors++;
+            $display("error: %s: jet %0d is %h, expected %h", x.name, k, objects.jet[k],
+                     x.jet_expected[k]);
+          end
+          jets_seen += 32'(x.jet_expected[k].valid);
+        end
+        // the last beats are due by t + 40 and the objects by t + 49
+        if (cycle > finish + OBJECTS_OFFSET - LAST_BEAT_OFFSET) begin
+          errors++;
+          $display("error: %s: objects %0d cycles after the last beat", x.name, cycle - finish);
+        end
+        if (latency < 0) begin
+          latency = int'(cycle - finish);
+        end else if (int'(cycle - finish) != latency) begin
+          errors++;
+          $display("error: %s: objects %0d cycles after the last beat, earlier %0d", x.name,
+                   cycle - finish, latency);
+        end
+        crossings_checked++;
+        void'(pending.pop_front());
+      end else if (cycle > finish + OBJECTS_OFFSET - LAST_BEAT_OFFSET) begin
+        errors++;
+        $display("error: %s: no objects %0d cycles after the last beat", x.name, cycle - finish);
+        void'(pending.pop_front());
+      end
+    end else if (!rst && objects.valid) begin
+      errors++;
+      $display("error: objects beat with no crossing in flight at cycle %0d", cycle);
+    end
+  end
+
+  // random candidates
+  function automatic crossing_c random_crossing(string name, int unsigned eg_share,
+                                                int unsigned jet_share, int unsigned eg_top,
+                                                int unsigned jet_top);
+    crossing_c x;
+    x = blank(name);
+    for (int unsigned c = 0; c < beats; c++) begin
+      for (int unsigned r = 0; r < rows; r++) begin
+        if (pick(99) < eg_share) add_eg(x, c, r, pick(eg_top), pick(7) == 0);
+        if (pick(99) < jet_share) add_jet(x, c, r, pick(jet_top), pick(7) == 0);
+      end
+    end
+    return x;
+  endfunction
+
+  // exactly the given numbers of candidates, at random positions
+  function automatic crossing_c counted_crossing(string name, int unsigned eg_count,
+                                                 int unsigned jet_count);
+    crossing_c x;
+    int unsigned c, r;
+    x = blank(name);
+    for (int unsigned k = 0; k < eg_count && k < beats * rows; k++) begin
+      do begin
+        c = pick(beats - 1);
+        r = pick(rows - 1);
+      end while (x.code[c][r] >= 1 && x.code[c][r] <= 6);
+      add_eg(x, c, r, pick(3000));
+    end
+    for (int unsigned k = 0; k < jet_count && k < beats * rows; k++) begin
+      do begin
+        c = pick(beats - 1);
+        r = pick(rows - 1);
+      end while (x.is_jet[c][r]);
+      add_jet(x, c, r, pick(300000));
+    end
+    return x;
+  endfunction
+
+  task automatic directed();
+    crossing_c x;
+
+    // all equal keys: the order is the index order
+    x = blank("all equal keys");
+    for (int unsigned c = 0; c < beats; c++) begin
+      for (int unsigned r = 0; r < rows; r++) begin
+        add_eg(x, c, r, 777);
+        add_jet(x, c, r, 4242);
+      end
+    end
+    queue(x);
+
+    x = blank("equal keys in alternate columns");
+    for (int unsigned c = 0; c < beats; c++) begin
+      for (int unsigned r = 0; r < rows; r++) begin
+        add_eg(x, c, r, 100 + (r + c) % 2);
+        add_jet(x, c, r, 5000 + (r * 3 + c) % 3);
+      end
+    end
+    queue(x);
+
+    // fewer candidates than objects, none included
+    queue(counted_crossing("no candidates", 0, 0));
+    queue(counted_crossing("one candidate", 1, 1));
+    queue(counted_crossing("few candidates", 5, 3));
+    queue(counted_crossing("one short", EG_OBJECTS - 1, JET_OBJECTS - 1));
+    queue(counted_crossing("exactly full", EG_OBJECTS, JET_OBJECTS));
+    queue(counted_crossing("one over", EG_OBJECTS + 1, JET_OBJECTS + 1));
+    queue(counted_crossing("no e/gamma", 0, 20));
+    queue(counted_crossing("no jets", 20, 0));
+
+    // saturated keys
+    x = blank("saturated keys");
+    for (int unsigned c = 0; c < beats; c++) begin
+      for (int unsigned r = 0; r < rows; r++) begin
+        case (pick(
+            3
+        ))
+          0: add_eg(x, c, r, 16380, 1);
+          1: add_eg(x, c, r, MAX_CLUSTER_ET, 1);
+          2: add_eg(x, c, r, 16380 - pick(2));
+          default: ;
+        endcase
+        case (pick(
+            3
+        ))
+          0: add_jet(x, c, r, MAX_JET_ET, 1);
+          1: add_jet(x, c, r, MAX_JET_ET - 1, 1);
+          2: add_jet(x, c, r, MAX_JET_ET - pick(4));
+          default: ;
+        endcase
+      end
+    end
+    queue(x);
+
+    // one candidate at every group position and every column
+    for (int unsigned c = 0; c < beats; c++) begin
+      for (int unsigned r = 0; r < rows; r++) begin
+        x = blank($sformatf("single candidate at row %0d column %0d", r, c));
+        add_eg(x, c, r, 1 + pick(MAX_CLUSTER_ET - 1));
+        add_jet(x, c, (r + 3) % rows, 1 + pick(MAX_JET_ET - 1));
+        queue(x);
+      end
+    end
+
+    // the winners come from every group position of every column
+    x = blank("rank crosses every position");
+    for (int unsigned c = 0; c < beats; c++) begin
+      for (int unsigned r = 0; r < rows; r++) begin
+        add_eg(x, c, r, 1000 + 8 * ((r * 5 + c * 3) % 64));
+        add_jet(x, c, r, 1000 + 8 * ((r * 3 + c * 5) % 64));
+      end
+    end
+    queue(x);
+
+    x = blank("keys one apart");
+    for (int unsigned c = 0; c < beats; c++) begin
+      for (int unsigned r = 0; r < rows; r++) begin
+        add_eg(x, c, r, 2000 + ((r * 7 + c) % 16));
+        add_jet(x, c, r, 70000 + ((r + c * 7) % 16));
+      end
+    end
+    queue(x);
+    drain();
+  endtask
+
+  // reset while both streams are in flight
+  task automatic reset_case(int unsigned beats_before);
+    crossing_c list[$];
+    for (int unsigned k = 0; k < 3; k++) begin
+      queue(random_crossing("before reset", 50, 50, 4000, 100000));
+    end
+    list = queued;
+    queued.delete();
+    fork
+      drive_region(list);
+      drive_jet(list);
+      begin
+        while (cycle < list[2].eg_cycle[0] + beats_before) @(negedge clk);
+        rst = 1'b1;
+      end
+    join_any
+    disable fork;
+    rst = 1'b1;
+    pending.delete();
+    region.valid = 1'b0;
+    jet.valid = 1'b0;
+    repeat (3) @(negedge clk);
+    rst = 1'b0;
+    @(negedge clk);
+    eg_next  = cycle + 1 + pick(4);
+    jet_next = eg_next;
+    eg_last  = 0;
+    jet_last = 0;
+    for (int unsigned k = 0; k < 3; k++) begin
+      queue(random_crossing("after reset", 50, 50, 4000, 100000));
+    end
+    drain();
+  endtask
+
+  initial begin
+    done = 1'b0;
+    errors = 0;
+    rst = 1'b1;
+    region.valid = 1'b0;
+    jet.valid = 1'b0;
+    repeat (5) @(negedge clk);
+    rst = 1'b0;
+    repeat (2) @(negedge clk);
+    eg_next  = cycle + 2;
+    jet_next = eg_next;
+
+    directed();
+
+    // random keys at the chip's pace, at full rate aligned and skewed, and scattered
+    for (int unsigned k = 0; k < RANDOM_CROSSINGS; k++) begin
+      pace_e pace;
+      int skew;
+      case (k / 50 % 4)
+        0: pace = CHIP_PACE;
+        1: pace = FULL_RATE;
+        2: pace = FULL_RATE;
+        default: pace = SCATTERED;
+      endcase
+      skew = pace == CHIP_PACE ? -3 : 0;
+      if (k / 50 % 4 == 2) skew = int'(pick(2 * (BEATS - 1))) - int'(BEATS - 1);
+      case (k % 3)
+        0: queue(random_crossing("random keys", 70, 50, MAX_CLUSTER_ET, MAX_JET_ET), pace, skew);
+        1: queue(random_crossing("random small keys", 80, 80, 15, 15), pace, skew);
+        default: queue(random_crossing("random sparse", 10, 10, 5000, 300000), pace, skew);
+      endcase
+      if (k % 50 == 49) drain();
+    end
+    drain();
+
+    reset_case(0);
+    reset_case(BEATS / 2);
+    reset_case(BEATS + 2);
+    repeat (20) @(negedge clk);
+
+    if (crossings_checked == 0 || eg_seen == 0 || jets_seen == 0) begin
+      errors++;
+      $display("error: no crossing checked");
+    end
+    $display(
+        "obj_sort %0d rows: %0d crossings, %0d e/gamma objects, %0d jets, objects %0d cycles after the last beat",
+        REGION_ROWS, crossings_checked, eg_seen, jets_seen, latency);
+    done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/obj_sort/il_obj_sort_chk.sv
