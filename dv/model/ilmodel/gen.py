@@ -824,7 +824,7 @@ def registers():
     for address in regs.COUNTERS:
         slot = case.slot()
         case.apb_read(slot, 0, address, None, 0)
-        case.apb_write(slot, 2, address, 0, 0x1, err=1)
+        case.apb_write(slot, 2, address, 0, 0x1, err=0)
         case.apb_read(slot, 4, address, 0, 0)
     slot = case.slot()
     case.apb_read(slot, 0, regs.IRQ_ENABLE, 0xA5, 0)
