@@ -1,0 +1,1 @@
+rtl/twr_cal/il_twr_cal_chk.sv

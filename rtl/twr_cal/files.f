@@ -1,0 +1,2 @@
+rtl/twr_cal/il_twr_cal_tower.sv
+rtl/twr_cal/il_twr_cal.sv

@@ -1,0 +1,163 @@
+module il_twr_cal
+  import il_pkg::*;
+#(
+    parameter  int unsigned ROWS  = FULL_ROWS,
+    parameter  int unsigned COLS  = FULL_COLS,
+    parameter  int unsigned HALO  = FULL_HALO,
+    localparam int unsigned LINKS = COLUMNS_PER_WORD * ROWS / TOWERS_PER_WORD
+) (
+    input logic            clk,
+    input logic            rst,
+          il_cfg_if.unit   cfg,
+          il_col_if.sink   column,
+          il_twr_if.source tower
+);
+
+  localparam int unsigned STAGES = 4;
+  localparam int unsigned LINKS_PER_COLUMN = ROWS / TOWERS_PER_WORD;
+  localparam int unsigned SUPER_COLS = COLS / 2;
+  localparam int unsigned COLUMN_W = $clog2(COLUMNS_PER_WORD * PAYLOAD_WORDS);
+  localparam int unsigned GEOM_INDEX_W = $clog2(FULL_GEOM_GROUPS);
+
+  // halo and core towers are calibrated alike, HALO is only checked here
+  if (2 * HALO >= ROWS || ROWS > FULL_ROWS || COLS > FULL_COLS) begin : g_size_check
+    $error("grid of %0d by %0d with halo %0d is not supported", ROWS, COLS, HALO);
+  end
+
+  // stage control
+
+  logic [STAGES-1:0] stage_valid;
+  logic [STAGES-1:0] advance;
+  tag_t [STAGES-1:0] stage_tag;
+  logic [STAGES-1:0][WORD_INDEX_W-1:0] stage_group;
+  logic [STAGES-1:0][LINKS-1:0] stage_link_bad;
+
+  assign advance = {stage_valid[STAGES-2:0], column.valid};
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= advance;
+    end
+  end
+
+  // link status
+
+  logic [LINKS-1:0] link_bad;
+  logic [LINKS-1:0] link_masked;
+
+  always_comb begin
+    for (int link = 0; link < LINKS; link++) begin
+      link_bad[link] = column.status[link] == LINK_CRC_ERR ||
+          column.status[link] == LINK_BCID_ERR || column.status[link] == LINK_DOWN;
+      link_masked[link] = column.status[link] == LINK_MASKED;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance[0]) begin
+      stage_tag[0] <= column.tag;
+      stage_group[0] <= column.group;
+      stage_link_bad[0] <= link_bad;
+    end
+    for (int stage = 1; stage < STAGES; stage++) begin
+      if (advance[stage]) begin
+        stage_tag[stage] <= stage_tag[stage-1];
+        stage_group[stage] <= stage_group[stage-1];
+        stage_link_bad[stage] <= stage_link_bad[stage-1];
+      end
+    end
+  end
+
+  // settings of the crossing in each reading stage
+
+  logic scale_epoch;
+  logic class_epoch;
+
+  assign scale_epoch = column.tag.epoch;
+  assign class_epoch = stage_tag[0].epoch;
+
+  // grid position of the three columns
+
+  logic [COLUMNS_PER_WORD-1:0] in_grid;
+  logic [COLUMNS_PER_WORD-1:0][COLUMN_W-2:0] super_col;
+
+  always_comb begin
+    for (int lane = 0; lane < COLUMNS_PER_WORD; lane++) begin
+      logic [COLUMN_W-1:0] grid_col;
+      grid_col = COLUMN_W'(COLUMNS_PER_WORD) * COLUMN_W'(column.group) + COLUMN_W'(lane);
+      in_grid[lane] = grid_col < COLUMN_W'(COLS);
+      super_col[lane] = grid_col[COLUMN_W-1:1];
+    end
+  end
+
+  // towers
+
+  logic [COLUMNS_PER_WORD-1:0][ROWS-1:0] class_nonzero_next;
+  logic [COLUMNS_PER_WORD-1:0][ROWS-1:0] et_nonzero_next;
+
+  for (genvar lane = 0; lane < COLUMNS_PER_WORD; lane++) begin : g_lane
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      localparam int unsigned LINK = lane * LINKS_PER_COLUMN + row / TOWERS_PER_WORD;
+      localparam int unsigned GEOM_BASE = SUPER_COLS * (row / 2);
+
+      logic live;
+      logic force_hadronic;
+      logic force_quiet;
+      logic geom_masked;
+
+      always_comb begin
+        live = column.nonzero[lane][row] && in_grid[lane] && !link_bad[LINK] && !link_masked[LINK];
+        force_hadronic = in_grid[lane] && link_bad[LINK];
+        force_quiet = !in_grid[lane] || link_masked[LINK];
+        geom_masked = in_grid[lane] &&
+            cfg.bank[scale_epoch].geom_mask[GEOM_INDEX_W'(GEOM_BASE) + GEOM_INDEX_W'(super_col[lane])];
+      end
+
+      il_twr_cal_tower u_tower (
+          .clk               (clk),
+          .rst               (rst),
+          .advance           (advance),
+          .code              (column.code[lane][row]),
+          .live              (live),
+          .force_hadronic    (force_hadronic),
+          .force_quiet       (force_quiet),
+          .geom_masked       (geom_masked),
+          .em_factor         (cfg.bank[scale_epoch].em_factor[row]),
+          .had_factor        (cfg.bank[scale_epoch].had_factor[row]),
+          .band_edge         (cfg.bank[class_epoch].band_edge),
+          .ratio_cut         (cfg.bank[class_epoch].ratio_cut),
+          .class_threshold   (cfg.bank[class_epoch].class_threshold),
+          .class_electron    (cfg.bank[class_epoch].class_electron),
+          .quiet_bound       (cfg.bank[class_epoch].quiet_bound),
+          .eg_class          (tower.eg_class[lane][row]),
+          .eg_et             (tower.eg_et[lane][row]),
+          .eg_saturated      (tower.eg_saturated[lane][row]),
+          .eg_nonzero        (tower.eg_nonzero[lane][row]),
+          .tower_et          (tower.tower_et[lane][row]),
+          .tower_saturated   (tower.tower_saturated[lane][row]),
+          .tower_nonzero     (tower.tower_nonzero[lane][row]),
+          .class_nonzero_next(class_nonzero_next[lane][row]),
+          .et_nonzero_next   (et_nonzero_next[lane][row])
+      );
+    end
+  end
+
+  // column flags
+
+  always_ff @(posedge clk) begin
+    if (advance[STAGES-1]) begin
+      for (int lane = 0; lane < COLUMNS_PER_WORD; lane++) begin
+        tower.column_eg_quiet[lane] <= !(|class_nonzero_next[lane]);
+        tower.column_et_zero[lane]  <= !(|et_nonzero_next[lane]);
+      end
+    end
+  end
+
+  assign tower.valid = stage_valid[STAGES-1];
+  assign tower.tag = stage_tag[STAGES-1];
+  assign tower.group = stage_group[STAGES-1];
+  assign tower.link_bad = stage_link_bad[STAGES-1];
+
+endmodule
