@@ -1,0 +1,1 @@
+rtl/esum/il_esum_chk.sv
