@@ -1,0 +1,191 @@
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete cases
+through it: operations that meet on one piece of state, full queues, errors and
+resets in mid-operation, and the cycle and power budgets. Each finding below
+failed on the plan as first written and was fixed in the plan before the RTL
+was written. The last column names the test or run that covers the finding
+today, or says that it does not exist yet.
+
+Findings on the plan
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A resync in slot k changes a class threshold. The commit marker of
+       crossing k + 1 reaches the calibration about 28 cycles later, while the
+       last columns of crossing k are still in its stages, so one crossing is
+       classified with two thresholds. The same overlap exists in e/γ, sums and
+       on both sides of the link receivers.
+     - high
+     - Two banks of committed settings, an epoch bit in every crossing tag that
+       selects the bank in each stage, lnk_rx selecting per side, and a second
+       commit held off until the old epoch has drained.
+     - Top-level test ``reconfig`` (resyncs changing every committed group under traffic, one to eight slots apart, shadow writes in the commit cycle and while pending); ``tb_ctl`` (commit, deferral, bank contents); bank switches between crossings in flight in ``tb_twr_cal``, ``tb_eg_find``, ``tb_jet_find`` and ``tb_esum``.
+   * - R2
+     - Link buffers chosen by bit 0 of the header crossing number. A header with
+       bit 0 flipped lands in the buffer of crossing N − 1 one cycle before it
+       is released, so N − 1 is released as good with the towers of N. A frame
+       one word early is filed two crossings off with nothing flagged.
+     - high
+     - The buffer is chosen from the local crossing and the link's locked skew.
+       The header number is only compared. A start of frame at any other phase
+       breaks the frame.
+     - ``tb_lnk_rx`` (header crossing-number bit errors, a frame one word early and one nine words late, odd orbit lengths); top-level test ``link_faults``.
+   * - R3
+     - Two buffers per link. At skew 0 the header of crossing N + 2 reopens the
+       buffer one cycle before the first word of N is released, so N is
+       reported incomplete or released with the towers of N + 2.
+     - high
+     - Three buffers per link. The verdict, header check and completeness are
+       latched into a release register at the verdict.
+     - ``tb_lnk_rx`` (skew 0 and 8 side by side, every skew); top-level test ``physics`` (links at fixed skews 0 to 8).
+   * - R4
+     - Local maximum taken on 3 by 3 window sums. A deposit in one super-tower
+       gives nine equal windows, the top-left one wins and its centre is below
+       the seed, so the jet is lost. Saturated towers clamped every window to
+       the maximum.
+     - high
+     - Seed and asymmetric local maximum on super-tower sums, jet ET is the
+       window sum, sums never clamped, saturation carried as a flag.
+     - ``tb_jet_find`` (a jet in one super-tower, across two, plateaus, a saturated tower, jets at the core edge); top-level test ``corners`` (plateau of equal sums).
+   * - R5
+     - The class coder could not make a code an extra quiet level. With code 4
+       as a quiet level at 30, an electron of EM 35 got class 4 and was lost to
+       plane 3, and a low-energy hadronic neighbour of a plane-5 electron became
+       class 7 and spoiled its isolation.
+     - high
+     - A mode bit per code. Electron codes come from electron-mode thresholds
+       with the ratio cut, then code 0 below the quiet bound, then the lowest
+       quiet-mode code whose bound exceeds EM + HAD, otherwise 7.
+     - ``tb_twr_cal`` and ``tb_eg_find`` (the second-quiet-level configuration); top-level test ``physics`` (a quiet-mode code in the menu).
+   * - R6
+     - Tower ET clamped to 10 bits. With a factor near 1 every code from 0xC0
+       up read as saturated and forced the sums and jets to their maximum.
+     - high
+     - 12-bit tower ET that cannot overflow, saturation only from code 0xFF,
+       wider sums.
+     - ``tb_twr_cal`` (every code of both layers, 0xC0 to 0xFE against 0xFF); top-level test ``corners`` (saturated towers and sum overflow).
+   * - R7
+     - Readout rows and windows addressed by crossing number. After an orbit
+       wrap by crossing-zero, or after reset, a window maps to a row written by
+       another crossing.
+     - high
+     - The free-running slot index addresses the pipeline and is queued with
+       each accept. The crossing number is stored as a label. A window before
+       the slot started or already overwritten is flagged.
+     - Not yet covered: the readout is not built. The rule is in the
+       specification (Readout).
+   * - R8
+     - Pattern injection needed 36 words per cycle from a one-port 32-bit RAM,
+       and its enable and pattern could change in mid-crossing, giving a
+       crossing that is neither real nor pattern.
+     - medium
+     - Pattern held as eight 1,152-bit rows of register-clocked flops, settings
+       latched once per crossing, pattern writes refused while injection is
+       enabled.
+     - Partly: ``tb_lnk_rx`` drives the injection path of the receivers. The pattern store and its write refusal belong to the monitoring unit, which is not built.
+   * - R9
+     - With column-level gating only and free-running macro clocks, the fixed
+       clock power makes the ratio of 5% to full-occupancy power about 60 to 70%
+       against a target of 40%.
+     - high
+     - Every macro clock gated on access, wide registers held by nonzero flags
+       that travel with the data, configuration, sort and counter registers
+       held by their load or valid.
+     - Not yet covered: the power run does not exist yet.
+   * - R10
+     - The selection built as a full-rate network of about 800 compare-exchange
+       elements takes a new set every cycle though one arrives per slot, and it
+       and the calibration each exceed what one layout run can hold here.
+     - medium
+     - Selection folded to the arrival rate of candidate groups. Units above
+       about 40,000 cells laid out unit by unit at a named reduced size.
+     - The folded selection is tested by ``tb_obj_sort`` at the full arrival rate. Per-unit cell counts come from ``make synth`` (see the README).
+   * - R11
+     - An eight-event derandomizer loses events at full occupancy in the
+       acceptance scenario when the accept source ignores the throttle.
+     - medium
+     - Derandomizer of at least 64 crossings (16 events of three), watermarks
+       set from that.
+     - Not yet covered: the readout is not built.
+   * - R12
+     - The 36 link statuses did not fit in four 1024-bit rows per crossing, and
+       a fifth row breaks the copy-rate budget.
+     - medium
+     - Rows of 1024 + 34 bits, with a 256 by 34 macro beside each bank holding
+       statuses, crossing number and slot index.
+     - Not yet covered: the readout is not built.
+
+Second review
+-------------
+
+A second reading of the plan against the requirements gave the cases below.
+Each was checked against the specification and the design as built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+   * - S1
+     - Link buffers indexed by the crossing number modulo 3 collide at the
+       counter wrap, because 4095 and 0 are both 0 modulo 3. At skew 0 every
+       word of crossing 4095 is overwritten by crossing 0 before it is
+       released, and both frames are good. A crossing-zero reload with an orbit
+       length of 1 modulo 3 does the same.
+     - high
+     - Fixed in the design: the buffer is selected by a 0-1-2 counter that
+       advances every slot and is never reloaded, and its value travels with
+       the crossing to the release side.
+     - ``tb_lnk_rx`` (crossing counter wrap at skew 0, orbits of 1 and 2 modulo 3); top-level test ``wrap`` (4,167 crossings through 4095 to 0, orbit reloads every 3k + 1 crossings).
+   * - S2
+     - A resync during a software update commits a half-written menu, because
+       the resync is not synchronized to the register writes. A deferred commit
+       has the same fault when software starts the next update before the
+       delayed copy.
+     - high
+     - Fixed in the specification and the design: software sets
+       ``CTRL.COMMIT_REQUEST`` after its last write, a resync commits only with
+       the request set, and shadow writes are refused with ``pslverr`` from the
+       request until the copy, deferral included.
+     - ``tb_ctl`` (refused writes, a request written in the resync cycle, deferral); top-level tests ``regs`` and ``reconfig``.
+   * - S3
+     - Quiet flags derived from the class switch off jet registers that still
+       hold energy: a geometry-masked group or towers below the code-0 quiet
+       bound are class 0 but carry ET.
+     - high
+     - Fixed in the design: the calibration sends separate flags, e/γ quiet
+       (class 0) for the planes and zero energy for jets and sums.
+     - ``tb_twr_cal`` (separate quiet and zero-energy flags), ``tb_jet_find`` (nine super-towers of towers below every e/γ threshold add 1,080 to a window, geometry-masked energy).
+   * - S4
+     - Stopping and restarting the slot in mid-run moves slot boundaries under
+       crossings still in the pipeline, so a frame leaves with wrong objects and
+       a valid CRC, or two frames overlap.
+     - high
+     - Fixed in the specification and the design: a restart takes effect at a
+       slot boundary, the old phase keeps running for six slots with no new
+       crossing until every crossing has left, then the slot waits for a
+       crossing-zero.
+     - ``tb_ctl`` (restart, drain, waiting, a crossing-zero in the stop cycle); top-level test ``restart``.
+   * - S5
+     - Self-check reports false faults when a plane is disabled, since a
+       disabled plane produces no flags while the others do.
+     - medium
+     - Fixed in the specification and the design: self-check mode runs every
+       plane at the self-check threshold whatever the plane enables say, under
+       the crossing's own epoch.
+     - ``tb_eg_find`` (self-check at every threshold with planes disabled in ``PLANE_CTRL``).
