@@ -66,12 +66,16 @@ class Plan:
 
 def discover():
     plan = Plan()
-    for command_file in sorted((ROOT / "dv" / "unit").glob("*/tb.f")):
+    # tb.f is the unit's own testbench, tb_<variant>.f builds it again, for example at reduced size
+    for command_file in sorted((ROOT / "dv" / "unit").glob("*/tb*.f")):
         name = command_file.parent.name
-        bench = Bench(f"tb_{name}", f"tb_{name}", command_file, command_file.parent / "gen.sh",
-                      OUT / "bin" / f"tb_{name}")
+        variant = command_file.stem[2:]
+        if variant and not variant.startswith("_"):
+            continue
+        bench = Bench(f"tb_{name}{variant}", f"tb_{name}", command_file, command_file.parent / "gen.sh",
+                      OUT / "bin" / f"tb_{name}{variant}")
         plan.benches[bench.name] = bench
-        plan.tests.append(Test(f"unit/{name}", bench, [], OUT / "unit" / name))
+        plan.tests.append(Test(f"unit/{name}{variant}", bench, [], OUT / "unit" / f"{name}{variant}"))
 
     if not TOP_LIST.is_file():
         plan.notes.append(f"no top-level tests: {TOP_LIST.relative_to(ROOT)} does not exist")

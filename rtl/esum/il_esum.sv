@@ -5,11 +5,11 @@ module il_esum
     parameter int unsigned COLS = FULL_COLS,
     parameter int unsigned HALO = FULL_HALO
 ) (
-    input logic      clk,
-    input logic      rst,
-    il_cfg_if.unit   cfg,
-    il_twr_if.sink   tower,
-    il_sum_if.source sum
+    input logic            clk,
+    input logic            rst,
+          il_cfg_if.unit   cfg,
+          il_twr_if.sink   tower,
+          il_sum_if.source sum
 );
 
   localparam int unsigned LANES = COLUMNS_PER_WORD;
@@ -74,7 +74,7 @@ module il_esum
             contributes = tower.tower_nonzero[lane][row] && tower.tower_et[lane][row] >= threshold;
             if (contributes) begin
               part_in[lane][part] = part_in[lane][part] + PART_W'(tower.tower_et[lane][row]);
-              saturated_in[lane] = saturated_in[lane] | tower.tower_saturated[lane][row];
+              saturated_in[lane]  = saturated_in[lane] | tower.tower_saturated[lane][row];
             end
           end
         end
@@ -179,7 +179,8 @@ module il_esum
 
   // (p + 512) >>> 10 equals (p >>> 10) + p[9], so the rounding bits of the
   // three columns enter the accumulating adder as carry inputs
-  function automatic logic signed [MISSING_W-1:0] rounded(input logic signed [PRODUCT_W-1:0] product);
+  function automatic logic signed [MISSING_W-1:0] rounded(
+      input logic signed [PRODUCT_W-1:0] product);
     logic signed [ROUNDED_W-1:0] whole;
     whole = product[PRODUCT_W-1:ROUND_SHIFT];
     return MISSING_W'(whole) + MISSING_W'(product[ROUND_SHIFT-1]);
