@@ -170,10 +170,12 @@ Ports
 Reset
 ~~~~~
 
-While ``rst`` is sampled high, and in the cycle after, every output is at its
-idle value: ``obj_valid``, ``obj_sof``, ``obj_data``, ``m_axis_tvalid``,
-``m_axis_tlast``, ``m_axis_tdata``, ``throttle``, ``irq``, ``prdata`` and
-``pslverr`` are 0, and ``pready`` is 0 in every cycle in which ``rst`` is high.
+From the cycle after ``rst`` is first sampled high up to and including the
+first cycle after it falls, every output is at its idle value: ``obj_valid``,
+``obj_sof``, ``obj_data``, ``m_axis_tvalid``, ``m_axis_tlast``,
+``m_axis_tdata``, ``throttle``, ``irq``, ``prdata`` and ``pslverr`` are 0.
+``pready`` is 0 in every cycle in which ``rst`` is high, the first one
+included, so no access completes while the registers are being reset.
 Link and fast-command inputs sampled while ``rst`` is high are ignored. Reset
 returns every register, configuration included, to its reset value, stops the
 slot and marks every link down. The chip has one clock domain, so there is no
@@ -917,7 +919,8 @@ cycle: ``pready`` is high in the access phase (``psel`` and ``penable`` high)
 unless ``rst`` is high in that cycle. An access held in its access phase through
 a reset completes in the first cycle after the reset. Accesses to the readout
 and monitoring ranges take at least one wait state. ``pslverr`` and ``prdata``
-are valid in the cycle in which ``pready`` is high and are 0 otherwise. A read
+are valid in the cycle in which ``pready`` is high and are 0 otherwise, except
+in a cycle in which ``rst`` is high, where they are undefined. A read
 returns the value the register holds in the cycle of the completing access
 phase. ``pprot`` is ignored.
 

@@ -90,11 +90,12 @@ module il_ctl_apb
     end
   end
 
-  // The registered response is masked in a reset cycle, which is the only
-  // cycle in which a completed decode could be presented without pready.
+  // Only pready is masked in a reset cycle, so that no access completes while
+  // the registers are being reset. Read data and error come straight from
+  // their registers to keep the reset net off those output paths.
   assign pready = ready_q && !rst;
-  assign prdata = pready ? read_data_q : '0;
-  assign pslverr = pready && error_q;
+  assign prdata = read_data_q;
+  assign pslverr = error_q;
 
   assign complete = psel && penable && pready;
   assign write_enable = complete && write_allowed_q;

@@ -71,11 +71,11 @@ module il_ctl_chk
   else $error("pready while rst is high");
 
   error_with_ready :
-  assert property (@(posedge clk) pslverr |-> pready)
+  assert property (@(posedge clk) disable iff (rst) pslverr |-> pready)
   else $error("pslverr without pready");
 
   data_with_ready :
-  assert property (@(posedge clk) prdata != '0 |-> pready && !pslverr && !pwrite)
+  assert property (@(posedge clk) disable iff (rst) prdata != '0 |-> pready && !pslverr && !pwrite)
   else $error("prdata nonzero outside a successful read");
 
   local_zero_wait :

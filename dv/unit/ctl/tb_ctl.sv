@@ -250,8 +250,10 @@ module tb_ctl
       if (cfg.bank[0] !== exp_bank[0]) fail("cfg.bank[0] differs from the model");
       if (cfg.bank[1] !== exp_bank[1]) fail("cfg.bank[1] differs from the model");
       if (pready !== exp_pready) fail($sformatf("pready %b, model %b", pready, exp_pready));
-      if (prdata !== exp_prdata) fail($sformatf("prdata %h, model %h", prdata, exp_prdata));
-      if (pslverr !== exp_pslverr) fail($sformatf("pslverr %b, model %b", pslverr, exp_pslverr));
+      // read data and error are undefined in a reset cycle
+      if (!rst && prdata !== exp_prdata) fail($sformatf("prdata %h, model %h", prdata, exp_prdata));
+      if (!rst && pslverr !== exp_pslverr)
+        fail($sformatf("pslverr %b, model %b", pslverr, exp_pslverr));
       if (irq !== exp_irq) fail($sformatf("irq %b, model %b", irq, exp_irq));
       if (mon_bus.request !== exp_mon_request) fail("mon_bus.request differs from the model");
       if (readout_bus.request !== exp_readout_request)

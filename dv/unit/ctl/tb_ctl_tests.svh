@@ -213,9 +213,11 @@ task automatic test_reset_during_access();
   step();
   penable = 1'b1;
   rst = 1'b1;
-  repeat (3) begin
+  // read data is undefined in the first reset cycle, and idle from the next
+  for (int held = 0; held < 3; held++) begin
     @(negedge clk);
-    check(pready === 1'b0 && prdata === 32'h0 && pslverr === 1'b0, "response during reset");
+    check(pready === 1'b0 && (held == 0 || (prdata === 32'h0 && pslverr === 1'b0)),
+          "response during reset");
     step();
   end
   rst = 1'b0;
