@@ -16,6 +16,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).absolute().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "waiver"]
 UNITS = ["ctl", "lnk_rx", "twr_cal", "eg_find", "jet_find", "esum", "obj_sort", "out_fmt",
          "ro_buf", "mon"]
@@ -161,6 +162,16 @@ def run_one(row, outdir, timeout):
     return row, "killed", reasons[0]
 
 
+def known_survivors():
+    known = {}
+    if KNOWN_FAILURES.is_file():
+        for line in KNOWN_FAILURES.read_text().splitlines():
+            text, _, reason = line.partition("#")
+            if text.strip().startswith("mutant/"):
+                known[text.strip()[len("mutant/"):]] = reason.strip()
+    return known
+
+
 def run(units, outdir, jobs, timeout):
     rows = [row for row in read_table() if not units or row["unit"] in units]
     if not rows:
@@ -175,9 +186,12 @@ def run(units, outdir, jobs, timeout):
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {outcome}{note}",
                   flush=True)
     bad = 0
+    known = known_survivors()
     for row, outcome, _ in results:
         if outcome == "survived" and row["waiver"]:
             print(f"{row['id']} survived, waived: {row['waiver']}")
+        elif outcome == "survived" and row["id"] in known:
+            print(f"{row['id']} survived, listed as a known issue: {known[row['id']]}")
         elif outcome != "killed":
             bad += 1
     killed = sum(1 for _, outcome, _ in results if outcome == "killed")

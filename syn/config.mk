@@ -1,0 +1,44 @@
+# read by the OpenROAD flow Makefile, syn/pnr.sh sets the IL_* variables
+export PLATFORM = asap7
+export DESIGN_NAME = $(IL_TOP)
+export DESIGN_NICKNAME = $(IL_BLOCK)
+export VERILOG_FILES = $(IL_SOURCES)
+export VERILOG_TOP_PARAMS = $(IL_TOP_PARAMS)
+export SDC_FILE = $(IL_SYN_DIR)/constraints.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_SLANG_ARGS = $(IL_SLANG_ARGS)
+export SYNTH_CANONICALIZE_TCL = $(IL_SYN_DIR)/pnr_ram.tcl
+
+# no full-adder cell mapping
+export ADDER_MAP_FILE =
+
+# corners, WC drives the optimisation and both are checked by syn/pnr_check.tcl
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# fakeram macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_256x34.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x34.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# Global routing may finish with overflow, which is left to the detailed
+# router. The reduced build overflows next to the link input pins otherwise,
+# and any violation the router leaves still fails syn/pnr.sh.
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 \
+                           -verbose -allow_congestion
+
+export NUM_CORES ?= $(shell nproc)

@@ -1,0 +1,99 @@
+// The macro drives rd_out from every enabled cycle, while a mapped port must
+// hold its read data through writes and idle cycles. Each macro therefore
+// gets a register that keeps the last read word, and ce_in is raised only for
+// an access.
+module il_fakeram_port #(
+    parameter WIDTH = 256
+) (
+    input              clk,
+    input              read_enable,
+    input  [WIDTH-1:0] macro_data,
+    output [WIDTH-1:0] read_data
+);
+
+  wire             read_last;
+  wire [WIDTH-1:0] held;
+
+  \$dff #(
+      .WIDTH(1),
+      .CLK_POLARITY(1'b1)
+  ) read_register (
+      .CLK(clk),
+      .D  (read_enable),
+      .Q  (read_last)
+  );
+
+  \$dff #(
+      .WIDTH(WIDTH),
+      .CLK_POLARITY(1'b1)
+  ) hold_register (
+      .CLK(clk),
+      .D  (read_data),
+      .Q  (held)
+  );
+
+  assign read_data = read_last ? macro_data : held;
+
+endmodule
+
+module \$__IL_FAKERAM7_256X256_ (
+    input          PORT_A_CLK,
+    input          PORT_A_RD_EN,
+    input          PORT_A_WR_EN,
+    input  [  7:0] PORT_A_ADDR,
+    input  [255:0] PORT_A_WR_DATA,
+    output [255:0] PORT_A_RD_DATA
+);
+
+  wire [255:0] macro_data;
+
+  fakeram7_256x256 _TECHMAP_REPLACE_ (
+      .clk    (PORT_A_CLK),
+      .ce_in  (PORT_A_RD_EN | PORT_A_WR_EN),
+      .we_in  (PORT_A_WR_EN),
+      .addr_in(PORT_A_ADDR),
+      .wd_in  (PORT_A_WR_DATA),
+      .rd_out (macro_data)
+  );
+
+  il_fakeram_port #(
+      .WIDTH(256)
+  ) port (
+      .clk        (PORT_A_CLK),
+      .read_enable(PORT_A_RD_EN),
+      .macro_data (macro_data),
+      .read_data  (PORT_A_RD_DATA)
+  );
+
+endmodule
+
+module \$__IL_FAKERAM7_256X34_ (
+    input         PORT_A_CLK,
+    input         PORT_A_RD_EN,
+    input         PORT_A_WR_EN,
+    input  [ 7:0] PORT_A_ADDR,
+    input  [33:0] PORT_A_WR_DATA,
+    output [33:0] PORT_A_RD_DATA
+);
+
+  wire [33:0] macro_data;
+
+  fakeram7_256x34 _TECHMAP_REPLACE_ (
+      .clk    (PORT_A_CLK),
+      .ce_in  (PORT_A_RD_EN | PORT_A_WR_EN),
+      .we_in  (PORT_A_WR_EN),
+      .addr_in(PORT_A_ADDR),
+      .wd_in  (PORT_A_WR_DATA),
+      .rd_out (macro_data)
+  );
+
+  il_fakeram_port #(
+      .WIDTH(34)
+  ) port (
+      .clk        (PORT_A_CLK),
+      .read_enable(PORT_A_RD_EN),
+      .macro_data (macro_data),
+      .read_data  (PORT_A_RD_DATA)
+  );
+
+endmodule

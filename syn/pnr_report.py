@@ -1,0 +1,95 @@
+#!/usr/bin/env python3
+"""Check and summarise one syn/pnr.sh layout run."""
+
+import argparse
+import sys
+from pathlib import Path
+
+PERIOD = 2780.0
+
+
+def read_check(path):
+    if not path.is_file():
+        raise ValueError(f"{path} is missing")
+    check = {"corners": {}, "clocks": {}}
+    ended = False
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if ended:
+            raise ValueError(f"check.txt: text after the end line '{line}'")
+        if words == ["end"]:
+            ended = True
+        elif len(words) == 3 and words[0] == "clock":
+            check["clocks"][words[1]] = float(words[2])
+        elif len(words) == 6 and words[0] == "corner":
+            check["corners"][words[1]] = [float(value) for value in words[2:]]
+        elif len(words) == 2 and words[0] in ("unrouted", "cells", "macros"):
+            check[words[0]] = int(words[1])
+        elif len(words) == 2 and words[0] == "area":
+            check["area"] = float(words[1])
+        elif len(words) == 3 and words[0] == "die":
+            check["die"] = (float(words[1]), float(words[2]))
+        else:
+            raise ValueError(f"check.txt: cannot parse '{line}'")
+    if not ended:
+        raise ValueError("check.txt ends early (no end line)")
+    for key in ("unrouted", "cells", "macros", "area", "die"):
+        if key not in check:
+            raise ValueError(f"check.txt has no {key} line")
+    if not check["clocks"]:
+        raise ValueError("check.txt has no clock line")
+    for corner in ("WC", "BC"):
+        if corner not in check["corners"]:
+            raise ValueError(f"check.txt has no line for corner {corner}")
+    return check
+
+
+def count_drc(path):
+    if not path.is_file():
+        raise ValueError(f"{path} is missing")
+    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type"))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--work", required=True, type=Path)
+    parser.add_argument("--block", required=True)
+    parser.add_argument("--time", required=True, type=int)
+    args = parser.parse_args()
+
+    try:
+        check = read_check(args.work / "check.txt")
+        drc = count_drc(args.work / "reports" / "asap7" / args.block / "base" / "5_route_drc.rpt")
+    except (OSError, ValueError) as error:
+        print(f"pnr: error: {error}", file=sys.stderr)
+        return 1
+
+    failures = []
+    clocks = ", ".join(f"{name} {period:.0f} ps" for name, period in check["clocks"].items())
+    if check["clocks"] != {"clk": PERIOD}:
+        failures.append(f"clocks are {clocks}, not clk at {PERIOD:.0f} ps")
+    lines = [f"layout of {args.block}, clock {clocks}, {args.time} s",
+             f"cells {check['cells']} (macros {check['macros']}), cell area {check['area']:.1f} um2, "
+             f"die {check['die'][0]:.1f} x {check['die'][1]:.1f} um",
+             f"unrouted nets {check['unrouted']}, router DRC violations {drc}",
+             "",
+             "corner  setup_wns_ps  setup_tns_ps  hold_wns_ps  hold_tns_ps"]
+    for corner, (setup_ws, setup_tns, hold_ws, hold_tns) in sorted(check["corners"].items(), reverse=True):
+        lines.append(f"{corner:<6}  {setup_ws:>12.1f}  {setup_tns:>12.1f}  {hold_ws:>11.1f}  {hold_tns:>11.1f}")
+        if setup_ws < 0:
+            failures.append(f"setup slack {setup_ws:.1f} ps at {corner}")
+        if hold_ws < 0:
+            failures.append(f"hold slack {hold_ws:.1f} ps at {corner}")
+    if check["unrouted"]:
+        failures.append(f"{check['unrouted']} unrouted nets")
+    if drc:
+        failures.append(f"{drc} router DRC violations")
+    lines += ["", "result: " + ("fail, " + "; ".join(failures) if failures else "pass")]
+
+    (args.work / "results.txt").write_text("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

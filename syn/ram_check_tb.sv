@@ -1,0 +1,116 @@
+// Compares il_ram_1p with its macro mapping under random traffic. The macro
+// models write like the platform models and drive X after a cycle without
+// ce_in, so a mapping that passes on stale macro data fails here.
+module fakeram7_256x256 (
+    output reg [255:0] rd_out,
+    input      [  7:0] addr_in,
+    input              we_in,
+    input      [255:0] wd_in,
+    input              clk,
+    input              ce_in
+);
+
+  reg [255:0] mem[256];
+
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) mem[addr_in] <= wd_in;
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule
+
+module fakeram7_256x34 (
+    output reg [33:0] rd_out,
+    input      [ 7:0] addr_in,
+    input             we_in,
+    input      [33:0] wd_in,
+    input             clk,
+    input             ce_in
+);
+
+  reg [33:0] mem[256];
+
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) mem[addr_in] <= wd_in;
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule
+
+module il_ram_check_tb;
+
+  localparam int CYCLES = 40000;
+
+  logic         clk = 1'b0;
+  logic         enable;
+  logic         write_enable;
+  logic [  8:0] address;
+  logic [255:0] write_data;
+  logic [255:0] main_expected;
+  logic [255:0] main_mapped;
+  logic [ 33:0] side_expected;
+  logic [ 33:0] side_mapped;
+  int           mismatches = 0;
+
+  il_ram_check_dut u_expected (
+      .clk         (clk),
+      .enable      (enable),
+      .write_enable(write_enable),
+      .address     (address),
+      .write_data  (write_data),
+      .main_data   (main_expected),
+      .side_data   (side_expected)
+  );
+
+  il_ram_check_mapped u_mapped (
+      .clk         (clk),
+      .enable      (enable),
+      .write_enable(write_enable),
+      .address     (address),
+      .write_data  (write_data),
+      .main_data   (main_mapped),
+      .side_data   (side_mapped)
+  );
+
+  always #5 clk = ~clk;
+
+  initial begin
+    // every word written once, so that both sides hold defined data
+    enable = 1'b1;
+    write_enable = 1'b1;
+    for (int word = 0; word < 512; word++) begin
+      address = 9'(word);
+      write_data = {8{$urandom}};
+      @(negedge clk);
+    end
+
+    // random reads, writes and idle cycles
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      enable = ($urandom % 4) != 0;
+      write_enable = ($urandom % 3) == 0;
+      address = 9'($urandom);
+      write_data = {8{$urandom}};
+      @(negedge clk);
+      if (main_mapped !== main_expected || side_mapped !== side_expected) begin
+        mismatches++;
+        if (mismatches <= 5) begin
+          $display("cycle %0d: main %h expected %h, side %h expected %h", cycle, main_mapped[31:0],
+                   main_expected[31:0], side_mapped, side_expected);
+        end
+      end
+    end
+
+    if (mismatches == 0) $display("TEST PASSED: %0d cycles", CYCLES);
+    else $display("TEST FAILED: %0d mismatches in %0d cycles", mismatches, CYCLES);
+    $finish;
+  end
+
+endmodule
