@@ -2,12 +2,15 @@
 """Draw one-line RTL mutants into the mutant table and run them against their tests.
 
 The mutants are deliberate test bugs. Each is applied to a copy of the
-repository, never to the design itself.
+repository, never to the design itself. A row is accepted when its test kills
+it, when it survives and its eqy proof (dv/mutants/eqy/<id>.eqy) shows it
+equivalent to the design, or when it survives with a written waiver.
 """
 
 import argparse
 import concurrent.futures
 import csv
+import os
 import re
 import shutil
 import subprocess
@@ -16,7 +19,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).absolute().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
-KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+PROOFS = ROOT / "dv" / "mutants" / "eqy"
+MAX_WAIVERS = 2
 FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "waiver"]
 UNITS = ["ctl", "lnk_rx", "twr_cal", "eg_find", "jet_find", "esum", "obj_sort", "out_fmt",
          "ro_buf", "mon"]
@@ -44,7 +48,9 @@ OPERATORS = [
 CONTROL = re.compile(r"\bif\b|\bcase\b|\?|valid|ready|enable|state|phase|commit|pending|running|"
                      r"start|sof|error|down|align|count|request|launch|sending|due|skew")
 SKIP = re.compile(r"^\s*(//|assert|assume|cover|property|endproperty|localparam|parameter|input|"
-                  r"output|import|typedef|`)")
+                  r"output|import|typedef|`|for\s*\()")
+GUARD = re.compile(r"^\s*if\s*\(")
+GUARD_BLOCK = re.compile(r"\bbegin\s*:\s*g_\w+")
 
 
 def read_table():
@@ -59,7 +65,8 @@ def write_table(rows):
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     with open(TABLE, "w", newline="") as handle:
         handle.write("# deliberate test bugs: each row is applied to a copy of the repository and\n"
-                     "# must make its test fail; rows are only added, see scripts/mutants.py\n")
+                     "# must make its test fail, be proved equivalent by dv/mutants/eqy/<id>.eqy or\n"
+                     "# carry a waiver (two at most); rows are only added, see scripts/mutants.py\n")
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
@@ -70,12 +77,37 @@ def unit_files(unit):
     return sorted(path for path in folder.glob("*.sv") if not path.name.endswith("_chk.sv"))
 
 
+def elaboration_guards(lines):
+    """Line numbers of generate-level if guards whose block raises $error."""
+    guarded = set()
+    for index, text in enumerate(lines):
+        if not GUARD.match(text):
+            continue
+        last = index
+        while "begin" not in lines[last] and last + 1 < len(lines) and last - index < 4:
+            last += 1
+        if not GUARD_BLOCK.search(lines[last]):
+            continue
+        indent = len(text) - len(text.lstrip())
+        body = []
+        for line in lines[last + 1:]:
+            if line.strip().startswith("end") and len(line) - len(line.lstrip()) == indent:
+                break
+            body.append(line)
+        if any("$error" in line for line in body):
+            guarded.update(range(index + 1, last + 2))
+    return guarded
+
+
 def candidates(unit):
     found = []
     for path in unit_files(unit):
-        for number, text in enumerate(path.read_text().splitlines(), 1):
+        lines = path.read_text().splitlines()
+        # loop bounds only give out-of-range indices, and guards only stop elaboration
+        guarded = elaboration_guards(lines)
+        for number, text in enumerate(lines, 1):
             code = text.split("//", 1)[0]
-            if not code.strip() or SKIP.match(code):
+            if not code.strip() or SKIP.match(code) or number in guarded:
                 continue
             names = [name for name, pattern, _ in OPERATORS if re.search(pattern, code)]
             if names:
@@ -133,11 +165,50 @@ def apply(row, copy):
     return True
 
 
-def run_one(row, outdir, timeout):
+def make_copy(row, outdir):
     copy = outdir / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
-    if not apply(row, copy):
+    return copy if apply(row, copy) else None
+
+
+def prove(row, copy, timeout):
+    """Run the eqy proof of a row with the repository as gold and the copy as gate."""
+    config = PROOFS / f"{row['id']}.eqy"
+    work = copy / "eqy"
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir()
+    (work / "gold").symlink_to(ROOT)
+    (work / "gate").symlink_to(copy)
+    command = ["eqy", "-f", "-j", "1", "-d", "run", str(config)]
+    log = work / "eqy.log"
+    try:
+        with open(log, "w") as handle:
+            # eqy starts make, yosys and sby, so a time-out ends the whole process group
+            process = subprocess.Popen(command, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, env=dict(os.environ, TMPDIR="/tmp"),
+                                       start_new_session=True)
+            try:
+                code = process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, 9)
+                process.wait()
+                return False, "eqy time-out"
+    except FileNotFoundError:
+        return False, "eqy is not installed"
+    # eqy leaves a file named after its verdict in the work folder
+    verdicts = [name for name in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
+                if (work / "run" / name).is_file()]
+    partitions = work / "run" / "partition.list"
+    count = len(partitions.read_text().splitlines()) if partitions.is_file() else 0
+    if code != 0 or verdicts != ["PASS"] or count == 0:
+        return False, f"eqy {' '.join(verdicts) or 'ERROR'}, see {os.path.relpath(log, ROOT)}"
+    return True, f"eqy PASS on {count} partitions"
+
+
+def run_one(row, outdir, timeout):
+    copy = make_copy(row, outdir)
+    if copy is None:
         return row, "line gone", ""
     command = [sys.executable, "scripts/run_tests.py", "--tests", row["test"], "--jobs", "1"]
     try:
@@ -154,22 +225,15 @@ def run_one(row, outdir, timeout):
         return row, "undecided", "no test ran"
     reasons = [test["reason"] for test in tests if test["status"] != "PASS"]
     if not reasons:
-        return row, "survived", ""
+        if not (PROOFS / f"{row['id']}.eqy").is_file():
+            return row, "survived", ""
+        proved, note = prove(row, copy, timeout)
+        return row, "equivalent" if proved else "survived", note
     if any(reason.startswith("build") for reason in reasons):
         return row, "no build", reasons[0]
     if any("time-out" in reason for reason in reasons):
         return row, "undecided", reasons[0]
     return row, "killed", reasons[0]
-
-
-def known_survivors():
-    known = {}
-    if KNOWN_FAILURES.is_file():
-        for line in KNOWN_FAILURES.read_text().splitlines():
-            text, _, reason = line.partition("#")
-            if text.strip().startswith("mutant/"):
-                known[text.strip()[len("mutant/"):]] = reason.strip()
-    return known
 
 
 def run(units, outdir, jobs, timeout):
@@ -186,23 +250,49 @@ def run(units, outdir, jobs, timeout):
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {outcome}{note}",
                   flush=True)
     bad = 0
-    known = known_survivors()
+    waived = 0
     for row, outcome, _ in results:
         if outcome == "survived" and row["waiver"]:
+            waived += 1
             print(f"{row['id']} survived, waived: {row['waiver']}")
-        elif outcome == "survived" and row["id"] in known:
-            print(f"{row['id']} survived, listed as a known issue: {known[row['id']]}")
-        elif outcome != "killed":
+        elif outcome not in ("killed", "equivalent"):
             bad += 1
+    waivers = [row["id"] for row in read_table() if row["waiver"]]
+    if len(waivers) > MAX_WAIVERS:
+        print(f"error: {len(waivers)} waivers in the table ({' '.join(waivers)}), at most {MAX_WAIVERS}")
+        bad += 1
     killed = sum(1 for _, outcome, _ in results if outcome == "killed")
-    print(f"mutants: {killed} killed, {len(results) - killed} not killed, {bad} not accepted")
+    proved = sum(1 for _, outcome, _ in results if outcome == "equivalent")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {waived} waived, "
+          f"{bad} not accepted")
     return 1 if bad else 0
+
+
+def prove_rows(ids, outdir, timeout):
+    rows = {row["id"]: row for row in read_table()}
+    failed = 0
+    for ident in ids:
+        if ident not in rows:
+            raise SystemExit(f"error: no row {ident} in {TABLE.relative_to(ROOT)}")
+        if not (PROOFS / f"{ident}.eqy").is_file():
+            raise SystemExit(f"error: {(PROOFS / f'{ident}.eqy').relative_to(ROOT)} does not exist")
+        outdir.mkdir(parents=True, exist_ok=True)
+        copy = make_copy(rows[ident], outdir)
+        if copy is None:
+            print(f"{ident}: line gone")
+            failed += 1
+            continue
+        proved, note = prove(rows[ident], copy, timeout)
+        print(f"{ident}: {'proved equivalent' if proved else 'not proved'} ({note})", flush=True)
+        failed += 0 if proved else 1
+    return 1 if failed else 0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--draw", nargs="*", metavar="UNIT", help="draw the share of these units")
     parser.add_argument("--units", nargs="*", default=[], help="run only these units")
+    parser.add_argument("--prove", nargs="+", metavar="ID", help="run only the eqy proof of these rows")
     parser.add_argument("--outdir", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1200)
@@ -213,6 +303,8 @@ def main():
             raise SystemExit(f"error: unknown units {unknown}")
         draw(args.draw)
         return 0
+    if args.prove:
+        return prove_rows(args.prove, ROOT / args.outdir, args.timeout)
     return run(args.units, ROOT / args.outdir, max(1, args.jobs), args.timeout)
 
 

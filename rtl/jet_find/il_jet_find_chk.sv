@@ -48,6 +48,13 @@ module il_jet_find_chk
     end
   end
 
+  // output data is not reset, so a window still valid when reset came may load it once more
+  logic last_rst;
+
+  always_ff @(posedge clk) begin
+    last_rst <= rst;
+  end
+
   // previous beat
   logic                   last_valid;
   logic [JET_INDEX_W-1:0] last_col;
@@ -163,6 +170,23 @@ module il_jet_find_chk
     jet_known :
     assert property (@(posedge clk) disable iff (rst) jet_valid && is_jet[row] |-> !jet_unknown)
     else $error("jet in row %0d has unknown ET or saturation", row);
+
+    // a row loads its ET and saturation on a jet only, and holds them otherwise
+    logic jet_load;
+    logic [WINDOW_ET_W:0] jet_data;
+    logic [WINDOW_ET_W:0] last_jet_data;
+
+    assign jet_load = jet_valid && is_jet[row];
+    assign jet_data = {jet_et[row], jet_saturated[row]};
+
+    always_ff @(posedge clk) begin
+      last_jet_data <= jet_data;
+    end
+
+    jet_hold :
+    assert property (@(posedge clk) disable iff (rst)
+        !jet_load && !last_rst |-> jet_data == last_jet_data)
+    else $error("ET or saturation of row %0d changed without a jet", row);
   end
 
 endmodule

@@ -1,0 +1,128 @@
+module il_twr_cal_tower_chk
+  import il_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst,
+    input logic [             3:0] advance,
+    input logic                    live,
+    input logic                    live_1,
+    input logic                    live_2,
+    input logic                    live_3,
+    input logic                    eg_live,
+    input logic                    eg_dirty,
+    input logic                    tower_dirty,
+    input logic [        ET_W-1:0] em_1,
+    input logic [        ET_W-1:0] had_1,
+    input logic                    em_saturated_1,
+    input logic                    had_saturated_1,
+    input logic [        ET_W-1:0] em_2,
+    input logic [        ET_W-1:0] had_2,
+    input logic [  TOWER_ET_W-1:0] sum_2,
+    input logic [     RATIO_W-1:0] ratio_2,
+    input logic                    em_saturated_2,
+    input logic                    had_saturated_2,
+    input logic [ET_W+RATIO_W-1:0] ratio_product_3,
+    input logic [        ET_W-1:0] em_3,
+    input logic [        ET_W-1:0] had_3,
+    input logic [  TOWER_ET_W-1:0] sum_3,
+    input logic                    em_saturated_3,
+    input logic                    had_saturated_3,
+    input logic [        ET_W-1:0] eg_et,
+    input logic [  TOWER_ET_W-1:0] tower_et
+);
+
+  // energy registers of a stage load only with a live tower
+  logic [3:0] load;
+  logic [2*ET_W+1:0] stage_1_data;
+  logic [2*ET_W+TOWER_ET_W+RATIO_W+1:0] stage_2_data;
+  logic [3*ET_W+TOWER_ET_W+RATIO_W+1:0] stage_3_data;
+  logic [2*ET_W+1:0] last_stage_1;
+  logic [2*ET_W+TOWER_ET_W+RATIO_W+1:0] last_stage_2;
+  logic [3*ET_W+TOWER_ET_W+RATIO_W+1:0] last_stage_3;
+  logic [ET_W-1:0] last_eg_et;
+  logic [TOWER_ET_W-1:0] last_tower_et;
+
+  assign load[0] = advance[0] && live;
+  assign load[1] = advance[1] && live_1;
+  assign load[2] = advance[2] && live_2;
+  assign load[3] = advance[3] && live_3;
+
+  assign stage_1_data = {em_1, had_1, em_saturated_1, had_saturated_1};
+  assign stage_2_data = {em_2, had_2, sum_2, ratio_2, em_saturated_2, had_saturated_2};
+  assign stage_3_data = {ratio_product_3, em_3, had_3, sum_3, em_saturated_3, had_saturated_3};
+
+  always_ff @(posedge clk) begin
+    last_stage_1  <= stage_1_data;
+    last_stage_2  <= stage_2_data;
+    last_stage_3  <= stage_3_data;
+    last_eg_et    <= eg_et;
+    last_tower_et <= tower_et;
+  end
+
+  stage_1_hold :
+  assert property (@(posedge clk) disable iff (rst) !load[0] |=> stage_1_data == last_stage_1)
+  else $error("stage 1 energy registers changed without a live tower");
+
+  stage_2_hold :
+  assert property (@(posedge clk) disable iff (rst) !load[1] |=> stage_2_data == last_stage_2)
+  else $error("stage 2 energy registers changed without a live tower");
+
+  stage_3_hold :
+  assert property (@(posedge clk) disable iff (rst) !load[2] |=> stage_3_data == last_stage_3)
+  else $error("stage 3 energy registers changed without a live tower");
+
+  // outputs also load once more after a live tower, to clear the held value
+  logic eg_load;
+  logic tower_load;
+
+  assign eg_load = advance[3] && (eg_live || eg_dirty);
+  assign tower_load = load[3] || (advance[3] && tower_dirty);
+
+  eg_et_hold :
+  assert property (@(posedge clk) disable iff (rst) !eg_load |=> eg_et == last_eg_et)
+  else $error("eg_et changed while it was zero and its tower not live");
+
+  tower_et_hold :
+  assert property (@(posedge clk) disable iff (rst) !tower_load |=> tower_et == last_tower_et)
+  else $error("tower_et changed while it was zero and its tower not live");
+
+  eg_et_clean :
+  assert property (@(posedge clk) disable iff (rst) !eg_dirty |-> eg_et == '0)
+  else $error("eg_et is held at %0d instead of 0", eg_et);
+
+  tower_et_clean :
+  assert property (@(posedge clk) disable iff (rst) !tower_dirty |-> tower_et == '0)
+  else $error("tower_et is held at %0d instead of 0", tower_et);
+
+endmodule
+
+bind il_twr_cal_tower il_twr_cal_tower_chk u_tower_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .advance        (advance),
+    .live           (live),
+    .live_1         (live_1),
+    .live_2         (live_2),
+    .live_3         (live_3),
+    .eg_live        (eg_live),
+    .eg_dirty       (eg_dirty),
+    .tower_dirty    (tower_dirty),
+    .em_1           (em_1),
+    .had_1          (had_1),
+    .em_saturated_1 (em_saturated_1),
+    .had_saturated_1(had_saturated_1),
+    .em_2           (em_2),
+    .had_2          (had_2),
+    .sum_2          (sum_2),
+    .ratio_2        (ratio_2),
+    .em_saturated_2 (em_saturated_2),
+    .had_saturated_2(had_saturated_2),
+    .ratio_product_3(ratio_product_3),
+    .em_3           (em_3),
+    .had_3          (had_3),
+    .sum_3          (sum_3),
+    .em_saturated_3 (em_saturated_3),
+    .had_saturated_3(had_saturated_3),
+    .eg_et          (eg_et),
+    .tower_et       (tower_et)
+);

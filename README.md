@@ -96,4 +96,47 @@ configuration banks in il_ctl and the link buffers in il_lnk_rx):
 
 ## Known issues
 
-PLACEHOLDER_KNOWN
+Each line is a feature not yet built, a target not yet met or measured, or a
+check that does not yet pass. Tests that fail are listed with their reasons in
+`dv/known_failures.txt`.
+
+- The readout unit (`ro_buf`) is not built. The AXI4-Stream master and
+  `throttle` stay idle, the readout registers answer with `pslverr`, and the
+  readout acceptance run (100,000 crossings with Poisson accepts) does not
+  exist. Findings R7, R11 and R12 of the design review are therefore not
+  covered.
+- The monitoring unit (`mon`) is not built: no link error, rate or hot-tower
+  counters, no self-check comparator, spy buffer or pattern injection, and its
+  registers answer with `pslverr`. The link-error interrupt is raised by the top
+  from the released link statuses. The link receivers' injection input is tied
+  off. `LINK_STATUS` cannot report the skew yet, because the column stream does
+  not carry it.
+- Power is not measured. The ratio of power at 5% occupancy to power at full
+  occupancy (target at most 40%) needs gate-level activity from 200-crossing
+  netlist simulations, which do not exist yet. Holding still is expressed as
+  load enables on the wide registers; no `il_clock_gate` is instantiated.
+- Layout: the first `make pnr` run of the reduced build stopped in global
+  routing with congestion (GRT-0116) after 32 minutes of routing. No layout
+  figure exists yet.
+- `make synth` reports a hold slack of −4.4 ps with an ideal clock before hold
+  repair. Hold is checked again after layout.
+- The gate-level check (the synthesized netlist leaving reset from X in Icarus
+  and passing one top-level test) has not been run.
+- The mutant table holds 24 of its 30 rows: the shares of `ro_buf` and `mon`
+  are drawn when those units land. Of the 24, four are proved equivalent by eqy
+  and one (M09) is waived, because it only reads a buffer index that the
+  receiver never selects.
+- The proofs in `dv/formal` (plane exclusivity, commit atomicity, fixed
+  latency, alignment never mixing crossings) run under `make formal`, which is
+  not yet part of `make ci`. Their concurrent twins in `dv/formal/props.f` are
+  not yet in the simulation builds. The readout ordering proof does not exist.
+- `make coverage` is not set up.
+- Verilator is a two-state simulator, so the testbench's unknown-bit checks and
+  the wrappers' X assertions cannot fire.
+- No top-level test runs the reduced build. The unit testbenches of `lnk_rx`,
+  `eg_find`, `jet_find`, `obj_sort`, `twr_cal` and `esum` run it.
+- The cluster-ET priority between templates of one plane never decides in the
+  random traffic run so far (no region was found with two templates of one
+  plane assigning into it), so that rule is not exercised.
+- `make ci` takes longer than its ten-minute aim, mostly in Verilator C++
+  builds and the mutant runs.
