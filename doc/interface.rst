@@ -231,7 +231,9 @@ Restart
 ~~~~~~~
 
 Software restarts the slot by writing 1 to ``CTRL.RESTART``. The request takes
-effect at the next phase 0, slot k + 1. Slots k + 1 to k + 6 keep the old phase
+effect at the next phase 0, slot k + 1. A write whose access phase completes in
+the port cycle of a phase 0 takes effect at that phase 0, so that slot already
+carries no crossing. Slots k + 1 to k + 6 keep the old phase
 but carry no crossing, so every crossing already started leaves the chip intact.
 During these six slots ``STATUS.DRAINING`` is set, crossing-zeros are ignored
 and counted, and the other fast commands act as usual. At the cycle that would

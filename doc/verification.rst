@@ -441,3 +441,318 @@ Limitations
 * Interrupt, throttle and monitoring behaviour is checked only through the
   register reads that a case contains.
 * The testbench drives the full build only.
+
+Formal proofs
+-------------
+
+The proofs run SymbiYosys on the reduced build (``ROWS`` = ``COLS`` = 6,
+``HALO`` = 2, ``PLANES`` = 2). Each property is written once, as clocked
+``assert property`` statements of one expression in a checker module in
+``dv/formal``. A harness instantiates the design with free inputs and binds the
+checker in, and the same checker is bound into the simulation builds through
+``dv/formal/props.f``. A checker parameter selects the form. In a proof the
+checker follows one link and skew, or one bit of the settings, chosen by the
+solver, and in simulation it follows every link, every skew and every bit.
+``read_slang`` ignores the ``anyconst`` attribute, so a solver choice is a
+register that holds its unconstrained initial value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``il_slot_ref.sv``
+     - reference model of the slot timing at the ports
+   * - ``il_apb_assume.sv``
+     - APB protocol assumptions for the harnesses
+   * - ``il_l1calo_harness.sv``
+     - ``il_l1calo`` at reduced size with free inputs
+   * - ``il_lnk_rx_harness.sv``
+     - ``il_ctl`` and ``il_lnk_rx`` wired as in ``il_l1calo``, any ``COLS``
+   * - ``il_ctl_harness.sv``
+     - ``il_ctl`` with free inputs
+   * - ``il_lnk_rx_prop.sv``, ``il_lnk_rx_prop_frame.sv``
+     - alignment checker and its frame chain for one skew
+   * - ``il_latency_prop.sv``
+     - latency checker
+   * - ``il_ctl_prop.sv``
+     - commit checker
+   * - ``il_*_prop_bind.sv``
+     - ``bind`` statements for simulation
+   * - ``props.f``
+     - the checkers and their ``bind`` files, for the simulation builds
+   * - ``lnk_rx_align.sby``, ``latency.sby``, ``ctl_commit.sby``
+     - the proofs, with the ``bind`` statements of the proof form inline
+
+Times below were measured with the ``sby`` command that ``make formal`` runs,
+with the output in another folder, on the shared build machine while other
+jobs ran. The tasks of one ``.sby`` file run in parallel.
+
+Environment
+~~~~~~~~~~~
+
+``rst`` is high in the first cycle and free afterwards. The APB inputs follow
+the protocol, which ``il_apb_assume`` states as assumptions. A setup phase is
+followed by an access phase, and the address, data, strobes and direction hold
+until ``pready``. Every
+other input is free, including the link inputs, ``fast_cmd`` and the APB
+addresses and data.
+
+The port-level slot timing comes from a reference model, ``il_slot_ref``,
+which follows the specification from ``fast_cmd``, ``rst`` and completed
+writes of ``CTRL.RESTART``. It gives t(N), the crossing number, the slot index
+and whether a crossing-zero was acted on. A restart takes effect at the first
+phase 0 after the cycle in which its write completes. The slot index after a
+restart continues with the index of the last draining slot plus one.
+
+Two inputs are left out of the proofs on ``il_l1calo``, because the
+specification does not pin down their effect. The Python model refuses the same
+two stimuli.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input left out
+     - Behaviour of the design
+   * - a write of ``CTRL.RESTART`` that completes in a phase-0 cycle
+     - the slot starting in that cycle already drains and its crossing has no
+       output frame. At t(0) the restart is ignored.
+   * - a crossing-zero in the cycle in which a drained slot stops
+     - ignored, the slot stays stopped
+
+Results
+~~~~~~~
+
+Depth is the number of cycles from the reset cycle on. Bounded tasks use
+``abc bmc3`` and unbounded tasks ``abc pdr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Unit
+     - Harness (task)
+     - Engine
+     - Depth
+     - Result
+     - Run time
+     - Concurrent assertion
+   * - alignment never mixes crossings, link 0
+     - lnk_rx
+     - ``il_l1calo_harness`` (``lnk_rx_align`` ``link0``)
+     - abc bmc3
+     - 45
+     - pass
+     - 7 min
+     - ``il_lnk_rx_prop``: ``released_crossing_started``,
+       ``released_good_has_frame``, ``released_good_header``,
+       ``released_good_towers``, ``released_bad_zero``
+   * - the same, link 4
+     - lnk_rx
+     - ``il_l1calo_harness`` (``link4``)
+     - abc bmc3
+     - 45
+     - pass
+     - 7 min
+     - as above
+   * - the same, link 8
+     - lnk_rx
+     - ``il_l1calo_harness`` (``link8``)
+     - abc bmc3
+     - 45
+     - pass
+     - 7 min
+     - as above
+   * - the same, any of the nine links
+     - lnk_rx
+     - ``il_l1calo_harness`` (``any``)
+     - abc bmc3
+     - 30
+     - pass
+     - 8 min
+     - as above
+   * - the same, link 4 with eight payload words in the grid
+     - lnk_rx
+     - ``il_lnk_rx_harness``, ``COLS`` = 24 (``wide4``)
+     - abc bmc3
+     - 36
+     - pass
+     - 4 min, run alone
+     - as above
+   * - fixed latency: a header exactly at t(N) + 54 for every crossing and
+       at no other time
+     - top
+     - ``il_l1calo_harness`` (``latency`` ``bmc``)
+     - abc bmc3
+     - 130
+     - pass
+     - 3 min
+     - ``il_latency_prop``: ``header_exactly_at_latency``,
+       ``header_with_valid``, ``no_header_in_reset``
+   * - atomic shadow commit, every bit of the settings
+     - ctl
+     - ``il_ctl_harness`` (``ctl_commit`` ``bmc``)
+     - abc bmc3
+     - 36
+     - pass
+     - 8 min
+     - ``il_ctl_prop``: ``bank_quiet_in_flight``, ``epoch_fixed_in_slot``,
+       ``commit_after_request``, ``shadow_held_while_pending``,
+       ``stopped_commit_fills_both``, ``next_crossing_uses_copy``,
+       ``next_crossing_flips_epoch``
+   * - atomic shadow commit, bits 0, 11, 1086 and 1290 of ``cfg_t``
+     - ctl
+     - ``il_ctl_harness`` (``bit0``, ``bit11``, ``bit1086``, ``bit1290``)
+     - abc pdr
+     - unbounded
+     - pass
+     - 1 min each
+     - as above
+   * - readout in order, nothing lost or duplicated
+     - ro_buf
+     -
+     -
+     -
+     - not written, the readout unit is not built
+     -
+     -
+
+Alignment
+~~~~~~~~~
+
+For each skew the checker follows the chain of frames that a link locked at
+that skew would receive. A chain starts at a crossing-zero that the link can
+align on (header in the crossing-zero's slot at that skew, nine consecutive
+words with ``link_sof`` only on the header, crossing number 0, correct CRC).
+It ends at a broken frame, a masked crossing, a reset or the stop after a
+restart. The header of a frame at one skew falls in a payload cycle of the
+frame at any other skew, so at most one chain is intact at a crossing, and its
+frame is the one the specification assigns to the crossing. When
+``il_lnk_rx`` releases a crossing on ``column``, the checker asserts that
+
+* the reference started a crossing with that slot index and crossing number,
+* a link released good has an intact chain, with a header crossing number
+  equal to the crossing and a matching CRC,
+* the towers of a good link equal the words of that frame, and the towers of
+  a link that is not good are 0.
+
+A link that the design reports down where the specification would align it is
+not an error for this property. The link mask is read from the bank of the
+crossing's epoch, as the slot interface gives it. Links selected for pattern
+injection are not checked.
+
+With the first crossing-zero in the cycle after reset, 45 cycles reach the
+release of the first three crossings and the frames of the fourth, which reuse
+the buffer of the first. 30 cycles reach the release of the first crossing.
+Payload words whose column is ``COLS`` or more are not released, so in the
+reduced build only words 1 and 2 reach ``column``. The ``wide4`` task checks
+all eight words on ``il_ctl`` and ``il_lnk_rx`` alone with ``COLS`` = 24.
+
+The proof leaves the CRC out of the chain and header checks (the checker's
+``CRC`` parameter is 0). With it, the solver needed more than four minutes for
+each of the first release cycles of ``link4``. The simulation checker includes
+the CRC.
+
+Latency
+~~~~~~~
+
+The checker keeps the crossings started by the reference model in the last 54
+cycles and asserts that ``obj_sof`` is high exactly 54 cycles after each, with
+``obj_valid``. A reset drops the crossings in flight. The first cycle of a
+reset is not checked, because the outputs still show the state from before it.
+``abc pdr`` ran for 17 minutes without converging, so the proof is bounded.
+Its 130 cycles reach a restart, its six draining slots, the stop and the first
+frame after the next crossing-zero.
+
+Commit
+~~~~~~
+
+A crossing's life is six slots from its slot start. The checker asserts that a
+bank changes only when no crossing of its epoch is alive, that the epoch of the
+slot interface holds through each slot, that a commit follows a request, that
+the shadow does not change between the request and the copy, that a commit
+while stopped fills both banks and that the first crossing after a running
+commit has the other epoch and reads a bank equal to the shadow as requested.
+
+The settings record ``cfg_t`` has 1,291 bits. The bounded task compares one bit
+chosen by the solver. Each unbounded task compares one fixed bit:
+``readout_window[0]`` (bit 0), ``link_mask[0]`` (bit 11), ``selfcheck``
+(bit 1086) and the top bit of ``class_threshold[5]`` (bit 1290). All bits of a
+bank are written together, so the timing assertions hold for the whole bank
+in the unbounded tasks, while the copy assertions are unbounded only for those
+four bits.
+
+A request written while one is pending is taken by that commit. A running
+commit clears ``COMMIT_REQUEST`` one cycle before the bank is written, so a
+request written in that cycle is a new one.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+The bugs below are deliberate test bugs. Each was applied to a copy of the RTL,
+never to ``rtl/``, and each was caught by the proof. Three were also run in
+simulation, where the concurrent assertion fired.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy of
+     - Change
+     - Proof result
+     - Simulation
+   * - ``il_lnk_rx.sv``
+     - the released buffer is the one before the crossing's own
+     - ``released_good_towers`` fails at cycle 22 (``link4``)
+     - ``released_good_towers`` fires in ``top/smoke`` with the unit's own
+       checkers removed, which catch it first otherwise
+   * - ``il_out_fmt.sv``
+     - frames launched at phase 6 instead of 7
+     - ``header_exactly_at_latency`` fails at cycle 55
+     - ``header_exactly_at_latency`` fires in ``top/smoke``
+   * - ``il_ctl_commit.sv``
+     - commits five slots apart instead of six
+     - ``bank_quiet_in_flight`` fails at cycle 63 (``bit0``)
+     - ``bank_quiet_in_flight`` fires in ``unit/ctl`` with
+       ``il_ctl_chk`` removed, which catches it first otherwise
+   * - ``il_ctl_regs.sv``
+     - shadow writes not refused while the slot runs
+     - ``shadow_held_while_pending`` fails at cycle 9 (``bit0``)
+     - not run
+
+Simulation
+~~~~~~~~~~
+
+With ``dv/formal/props.f`` added to the build, the nine top-level tests and
+``unit/ctl`` (with ``il_ctl_prop.sv`` and ``il_ctl_prop_bind.sv``) passed
+without an assertion failure. ``props.f`` is not yet part of
+``rtl/il_l1calo_chk.f``. Both builds are clean in Verilator ``-Wall`` and slang
+with it.
+
+Not covered
+~~~~~~~~~~~
+
+* The readout property has no proof or checker, because the readout unit is
+  not built.
+* The alignment and commit proofs are bounded, except for the four probed bits
+  of the commit proof. The latency proof is bounded.
+* The alignment proof follows links 0, 4 and 8 to 45 cycles, which covers one
+  link of each column and each row pair. The other six links are covered to
+  30 cycles only.
+* The proofs leave out the two inputs listed under Environment.
+* The CRC part of the alignment checks runs in simulation only.
+* Pattern injection is not checked, and the monitoring unit that drives it is
+  not built.
+
+Running
+~~~~~~~
+
+``make formal`` runs every ``.sby`` file in ``dv/formal``, the tasks of one
+file in parallel, and writes ``build/formal/<name>.log``. One file or one task
+runs from the repository root with
+
+.. code-block:: none
+
+   bash scripts/formal.sh dv/formal/latency.sby
+   sby -f --prefix build/formal/lnk_rx_align dv/formal/lnk_rx_align.sby link4
+
+A counterexample trace is ``engine_0/trace.vcd`` in the task folder.

@@ -1,0 +1,31 @@
+bind il_l1calo il_lnk_rx_prop #(
+    .ROWS(ROWS),
+    .COLS(COLS)
+) u_lnk_rx_prop (
+    .clk            (clk),
+    .rst            (rst),
+    .fast_cmd       (fast_cmd),
+    .psel           (psel),
+    .penable        (penable),
+    .pwrite         (pwrite),
+    .paddr          (paddr),
+    .pwdata         (pwdata),
+    .pstrb          (pstrb),
+    .pready         (pready),
+    .link_data      (link_data),
+    .link_valid     (link_valid),
+    .link_sof       (link_sof),
+    .slot_start     (slot.slot_start),
+    .slot_valid     (slot.tag.valid),
+    .slot_index_seen(slot.tag.slot),
+    .slot_epoch     (slot.tag.epoch),
+    .link_mask      ({cfg.bank[1].link_mask, cfg.bank[0].link_mask}),
+    .inject_select  (inject.select),
+    .column_valid   (column.valid),
+    .column_group   (column.group),
+    .column_crossing(column.tag.valid),
+    .column_bcid    (column.tag.bcid),
+    .column_slot    (column.tag.slot),
+    .column_status  (column.status),
+    .column_code    (column.code)
+);

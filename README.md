@@ -126,10 +126,11 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   are drawn when those units land. Of the 24, four are proved equivalent by eqy
   and one (M09) is waived, because it only reads a buffer index that the
   receiver never selects.
-- The proofs in `dv/formal` (plane exclusivity, commit atomicity, fixed
-  latency, alignment never mixing crossings) run under `make formal`, which is
-  not yet part of `make ci`. Their concurrent twins in `dv/formal/props.f` are
-  not yet in the simulation builds. The readout ordering proof does not exist.
+- `make formal` (plane exclusivity, atomic commit, fixed latency, alignment
+  never mixing crossings, on the reduced build) is not yet part of `make ci`.
+  Most of the proofs are bounded (depths in `doc/verification.rst`), the CRC is
+  left out of the alignment proof, and the readout ordering proof does not
+  exist because the readout is not built.
 - `make coverage` is not set up.
 - Verilator is a two-state simulator, so the testbench's unknown-bit checks and
   the wrappers' X assertions cannot fire.
