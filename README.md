@@ -116,8 +116,9 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   netlist simulations, which do not exist yet. Holding still is expressed as
   load enables on the wide registers; no `il_clock_gate` is instantiated.
 - Layout: the first `make pnr` run of the reduced build stopped in global
-  routing with congestion (GRT-0116) after 32 minutes of routing. No layout
-  figure exists yet.
+  routing with congestion (GRT-0116) after 32 minutes of routing. The flow now
+  lets global routing end with overflow and leaves it to the detailed router,
+  and that run has not finished yet, so no layout figure exists.
 - `make synth` reports a hold slack of −4.4 ps with an ideal clock before hold
   repair. Hold is checked again after layout.
 - The gate-level check (the synthesized netlist leaving reset from X in Icarus
@@ -139,5 +140,6 @@ check that does not yet pass. Tests that fail are listed with their reasons in
 - The cluster-ET priority between templates of one plane never decides in the
   random traffic run so far (no region was found with two templates of one
   plane assigning into it), so that rule is not exercised.
-- `make ci` takes longer than its ten-minute aim, mostly in Verilator C++
-  builds and the mutant runs.
+- `make ci` took 18 minutes against its ten-minute aim (`.ci/run` on this
+  8-core machine with other jobs running): about 9 minutes for lint, test and
+  elab, the rest for the 24 mutants, mostly in Verilator C++ builds.
