@@ -35,9 +35,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# Global routing may finish with overflow, which is left to the detailed
-# router. The reduced build overflows next to the link input pins otherwise,
-# and any violation the router leaves still fails syn/pnr.sh.
+# routing capacity and overflow, any violation left still fails syn/pnr.sh
+export PRE_GLOBAL_ROUTE_TCL = $(IL_SYN_DIR)/pnr_route.tcl
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 \
                            -verbose -allow_congestion
 
