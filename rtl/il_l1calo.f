@@ -5,6 +5,7 @@ rtl/il_pkg.sv
 rtl/if/il_cfg_if.sv
 rtl/if/il_reg_if.sv
 rtl/if/il_inject_if.sv
+rtl/if/il_skew_if.sv
 rtl/if/il_slot_if.sv
 rtl/if/il_twr_if.sv
 rtl/if/il_col_if.sv

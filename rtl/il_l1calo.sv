@@ -58,8 +58,6 @@ module il_l1calo
   il_sum_if sum ();
   il_obj_if objects ();
 
-  logic [IRQ_W-1:0] irq_event;
-
   // control, registers and slot timing
   il_ctl #(
       .ROWS  (ROWS),
@@ -80,7 +78,6 @@ module il_l1calo
       .pready     (pready),
       .prdata     (prdata),
       .pslverr    (pslverr),
-      .irq_event  (irq_event),
       .irq        (irq),
       .slot       (slot.ctl),
       .cfg        (cfg.ctl),
@@ -187,17 +184,14 @@ module il_l1calo
       .obj_sof  (obj_sof)
   );
 
-  // units not in this build: monitoring and readout
+  // monitoring, not in this build
+  logic link_error;
+
   assign inject.pattern = '0;
   assign inject.select = '0;
   assign mon_bus.ready = 1'b1;
   assign mon_bus.read_data = '0;
   assign mon_bus.error = 1'b1;
-  assign readout_bus.ready = 1'b1;
-  assign readout_bus.read_data = '0;
-  assign readout_bus.error = 1'b1;
-  // link error interrupt from the released statuses
-  logic link_error;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -215,9 +209,15 @@ module il_l1calo
   end
 
   always_comb begin
-    irq_event = '0;
-    irq_event[IRQ_LINK_ERROR] = link_error;
+    mon_bus.irq_event = '0;
+    mon_bus.irq_event[IRQ_LINK_ERROR] = link_error;
   end
+
+  // readout, not in this build
+  assign readout_bus.ready = 1'b1;
+  assign readout_bus.read_data = '0;
+  assign readout_bus.error = 1'b1;
+  assign readout_bus.irq_event = '0;
   assign m_axis_tdata = '0;
   assign m_axis_tvalid = 1'b0;
   assign m_axis_tlast = 1'b0;

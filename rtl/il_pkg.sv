@@ -8,6 +8,8 @@ package il_pkg;
   localparam int unsigned LATENCY_CYCLES = 54;
   localparam int unsigned LATENCY_SLOTS = 6;
   localparam int unsigned MAX_SKEW = 8;
+  localparam int unsigned SKEW_W = 4;
+  localparam logic [SKEW_W-1:0] SKEW_NONE = 4'hF;
   localparam int unsigned BCID_W = 12;
   localparam int unsigned SLOT_INDEX_W = 16;
   localparam int unsigned COMMIT_DRAIN_SLOTS = 6;
@@ -100,6 +102,19 @@ package il_pkg;
   localparam int unsigned LATENCY_W = 9;
   localparam int unsigned EVENT_NUMBER_W = 24;
   localparam int unsigned AXIS_W = 64;
+  localparam int unsigned PIPE_ROWS = 4;
+  localparam int unsigned TOWERS_PER_BEAT = 4;
+  localparam logic [7:0] EVENT_MARKER = 8'hEB;
+  localparam logic [7:0] RECORD_MARKER = 8'hCB;
+  localparam int unsigned WINDOW_MIN_AGE = 4;
+  localparam int unsigned WINDOW_MARGIN = 32;
+  localparam int unsigned RO_COUNT_W = 32;
+
+  // monitoring
+  localparam int unsigned MON_COUNT_W = 32;
+  localparam int unsigned HOT_WINDOW_W = 16;
+  localparam int unsigned SPY_SLOTS = 16;
+  localparam int unsigned SPY_LINKS = 4;
 
   // link status
   typedef enum logic [2:0] {
@@ -193,6 +208,24 @@ package il_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RO_DROP_COUNT = 16'h800C;
   localparam logic [APB_ADDR_W-1:0] REG_RO_WINDOW_ERROR_COUNT = 16'h8010;
   localparam logic [APB_ADDR_W-1:0] REG_RO_THROTTLE_COUNT = 16'h8014;
+  localparam logic [APB_ADDR_W-1:0] REG_LINK_CRC_COUNT_BASE = 16'h1000;
+  localparam logic [APB_ADDR_W-1:0] REG_LINK_BCID_COUNT_BASE = 16'h1004;
+  localparam logic [APB_ADDR_W-1:0] REG_LINK_DOWN_COUNT_BASE = 16'h1008;
+  localparam logic [APB_ADDR_W-1:0] REG_LINK_STATUS_BASE = 16'h100C;
+  localparam int unsigned REG_LINK_STRIDE = 16;
+  localparam logic [APB_ADDR_W-1:0] REG_EG_RATE_BASE = 16'h1400;
+  localparam logic [APB_ADDR_W-1:0] REG_JET_RATE = 16'h1420;
+  localparam logic [APB_ADDR_W-1:0] REG_HOT_CTRL = 16'h1500;
+  localparam logic [APB_ADDR_W-1:0] REG_HOT_MAP_BASE = 16'h1504;
+  localparam logic [APB_ADDR_W-1:0] REG_OCCUPANCY = 16'h1530;
+  localparam logic [APB_ADDR_W-1:0] REG_SELFCHECK_STATUS = 16'h1600;
+  localparam logic [APB_ADDR_W-1:0] REG_SELFCHECK_COUNT = 16'h1604;
+  localparam logic [APB_ADDR_W-1:0] REG_SPY_CTRL = 16'h1700;
+  localparam logic [APB_ADDR_W-1:0] REG_SPY_STATUS = 16'h1704;
+  localparam logic [APB_ADDR_W-1:0] REG_INJECT_CTRL = 16'h1800;
+  localparam logic [APB_ADDR_W-1:0] REG_INJECT_SELECT_BASE = 16'h1804;
+  localparam logic [APB_ADDR_W-1:0] REG_SPY_DATA_BASE = 16'h2000;
+  localparam logic [APB_ADDR_W-1:0] REG_PATTERN_BASE = 16'h4000;
   localparam logic [APB_DATA_W-1:0] CHIP_ID = 32'h494C_4331;
 
   // ctrl register bits

@@ -9,6 +9,8 @@ interface il_reg_if;
   logic                      ready;
   logic [APB_DATA_W-1:0]     read_data;
   logic                      error;
+  // interrupt causes raised by the target, one cycle each
+  logic [IRQ_W-1:0]          irq_event;
 
   modport host(
       output request,
@@ -18,7 +20,8 @@ interface il_reg_if;
       output strobe,
       input  ready,
       input  read_data,
-      input  error
+      input  error,
+      input  irq_event
   );
 
   modport target(
@@ -29,6 +32,7 @@ interface il_reg_if;
       input  strobe,
       output ready,
       output read_data,
-      output error
+      output error,
+      output irq_event
   );
 endinterface

@@ -116,7 +116,6 @@ module tb_ctl
       .pready     (pready),
       .prdata     (prdata),
       .pslverr    (pslverr),
-      .irq_event  (irq_event),
       .irq        (irq),
       .slot       (slot.ctl),
       .cfg        (cfg.ctl),
@@ -156,6 +155,9 @@ module tb_ctl
   end
 
   // readout target as the top ties it while the unit is absent
+  // interrupt causes arrive over the monitoring bus
+  assign mon_bus.irq_event = irq_event;
+  assign readout_bus.irq_event = '0;
   assign readout_bus.ready = 1'b1;
   assign readout_bus.read_data = '0;
   assign readout_bus.error = 1'b1;
