@@ -937,18 +937,42 @@ is not good are stored as 0. Injected links are stored with their pattern.
 An accept sampled at t(s) reads the window of slots s − L to s − L + W − 1,
 where L and W come from ``READOUT`` of the bank of slot s and W = 0 is read as
 1. The window is in error when any of its slots x does not satisfy
-4 ≤ s − x ≤ ``PIPE_DEPTH`` − 32, or did not carry a crossing (before the slot
-started, while draining or waiting). An event is produced for every accept, in
-accept order, numbered from 0 after reset (24 bits, wrapping).
+4 ≤ s − x ≤ U, or did not carry a crossing (before the slot started, while
+draining or waiting). U is ``PIPE_DEPTH`` − 32 (480), or 4 where
+``PIPE_DEPTH`` is below 64, as in the reduced build. An accept is sampled like
+every fast command, at phase 0 while the slot runs or drains, so accepts in the
+slots of a restart drain read their windows as usual.
 
-The derandomizer holds ``4 * DERAND_EVENTS`` crossings. An accept whose window
-does not fit in the free space is dropped: it is counted in ``RO_DROP_COUNT``,
-raises ``IRQ_STATUS.DERAND_OVERFLOW``, and the next event sent has its dropped
-flag set. Stored events are never overwritten. ``throttle`` is asserted from the
-cycle after the occupancy reaches the high-water mark and deasserted from the
-cycle after it falls to the low-water mark or below.
+Every accept sampled takes the next event number, counted from 0 after reset
+(24 bits, wrapping), and produces one event unless it is dropped. Events are
+sent in accept order, and the numbers of the events sent show the gap left by
+a dropped one.
 
-An event is a sequence of 64-bit beats with ``m_axis_tlast`` on its last beat:
+The derandomizer holds ``4 * DERAND_EVENTS`` crossings (64). Its occupancy is
+the number of crossings of the events it holds, where an event with a window
+error counts as one. An event is held from the cycle after its accept is
+sampled until the cycle after its last beat is transferred. An accept sampled
+at t(s) whose event does not fit beside the occupancy of cycle t(s) is
+dropped: it is counted in ``RO_DROP_COUNT``, raises
+``IRQ_STATUS.DERAND_OVERFLOW``, and the next event sent has its dropped flag
+set. Stored events are never overwritten.
+
+``throttle`` follows the occupancy with the marks H and Lw of
+``RO_WATERMARK``. It is high in the cycle after one in which the occupancy is
+H or more, low in the cycle after one in which the occupancy is Lw or less and
+below H, and otherwise holds its value. ``RO_THROTTLE_COUNT`` counts the slots
+with ``throttle`` high at phase 0.
+
+A window is copied from the pipeline into the derandomizer in the cycles that
+pipeline writes leave free. While accepts are at least three slots apart, the
+copy of every window ends before its rows can be overwritten. Accepts that come
+faster can leave a window slot whose row was overwritten before it was copied.
+Its record is then sent with the lost flag set, n = 0, and statuses and bitmap
+0, so a record never carries the towers of another crossing.
+
+An event is a sequence of 64-bit beats with ``m_axis_tlast`` on its last beat.
+Beats have no fixed timing. One beat is transferred in every cycle in which
+``m_axis_tvalid`` and ``m_axis_tready`` are both high.
 
 .. list-table:: Event header beat
    :header-rows: 1
@@ -976,8 +1000,8 @@ Each slot of the window then gives one record, in increasing slot order:
    * - Beat
      - Content
    * - 0
-     - 63:56 0xCB, 55:54 offset in the window, 51:40 crossing number, 39:24
-       slot index, 8:0 number n of nonzero towers
+     - 63:56 0xCB, 55:54 offset in the window, 53 lost, 51:40 crossing
+       number, 39:24 slot index, 8:0 number n of nonzero towers
    * - 1
      - statuses of links 0 to 20, link L in bits 3L + 2 to 3L
    * - 2
@@ -988,8 +1012,13 @@ Each slot of the window then gives one record, in increasing slot order:
      - the n nonzero raw codes in increasing tower index, four per beat, the
        m-th of a beat in bits 16m + 15 to 16m, unused lanes 0
 
-Fields not listed are 0. ``m_axis_tdata`` and ``m_axis_tlast`` are held while
-``m_axis_tvalid`` is high and ``m_axis_tready`` is low.
+Fields not listed are 0. A lost record carries the slot index of its window
+slot and crossing number 0. ``m_axis_tdata`` and ``m_axis_tlast`` are held
+while ``m_axis_tvalid`` is high and ``m_axis_tready`` is low.
+
+A reset discards every pending accept and held event. ``m_axis_tvalid`` is low
+from the cycle after ``rst`` is first sampled high up to and including the
+first cycle after it falls, so an event cut by a reset is never completed.
 
 .. list-table:: Readout registers
    :header-rows: 1
@@ -1002,7 +1031,7 @@ Fields not listed are 0. ``m_axis_tdata`` and ``m_axis_tlast`` are held while
    * - 0x8000
      - ``RO_WATERMARK``
      - RW
-     - high 48 (bits 7:0), low 32 (bits 23:16)
+     - H 48 (bits 7:0), Lw 32 (bits 23:16)
      - throttle marks in crossings
    * - 0x8004
      - ``RO_OCCUPANCY``
@@ -1030,8 +1059,124 @@ Fields not listed are 0. ``m_axis_tdata`` and ``m_axis_tlast`` are held while
      - 0
      - slots with ``throttle`` high at phase 0
 
+The three event counters and the interrupt causes of an accept sampled at t(s)
+change in one cycle from t(s) + 1 to t(s) + 4. A read of ``RO_OCCUPANCY``
+returns the occupancy of one of the two cycles before the completing access
+phase.
+
 Monitoring
 ----------
+
+The monitoring unit watches the released crossings and the object links. It
+never changes what the trigger path computes, except through pattern
+injection, which software enables.
+
+Every crossing N is released by the link receivers at t(N) + 20, with the
+status of every link (see `Link alignment and status`_) and its raw tower
+codes. A link counter, ``LINK_STATUS``, the hot-tower counts, ``OCCUPANCY``
+and ``IRQ_STATUS.LINK_ERROR`` follow crossing N in one cycle from t(N) + 21 to
+t(N) + 26. The rate counters and the self-check follow it in one cycle from
+t(N) + 41 to t(N) + 50. A read completing in the cycle of a change may return
+the old or the new value.
+
+Link counters and status
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each released crossing adds 1 to ``LINK_CRC_COUNT``, ``LINK_BCID_COUNT`` or
+``LINK_DOWN_COUNT`` of every link whose status is CRC error, crossing mismatch
+or down. Good and masked crossings are not counted, and neither is an injected
+link, which is released as good. ``IRQ_STATUS.LINK_ERROR`` is set when a
+crossing is released with at least one link in CRC error or crossing mismatch.
+
+``LINK_STATUS`` holds the released status of the last crossing in bits 2:0 and
+the skew at which the link received that crossing in bits 11:8. The skew reads
+0xF when the link's own status, before injection, was down or masked.
+
+Rate counters
+~~~~~~~~~~~~~
+
+``EG_RATE[p]`` adds the number of regions whose E-flag is set in plane p, and
+``JET_RATE`` the number of jet positions that hold a jet, for every crossing.
+A disabled plane adds 0. In self-check mode each plane counts its own flags.
+Planes that the build does not have read 0.
+
+Hot towers
+~~~~~~~~~~
+
+A core tower is active in a crossing when its raw code as released is nonzero.
+Every core tower has a 16-bit activity count. A window of
+``HOT_CTRL.WINDOW`` released crossings starts after reset, after every write
+to ``HOT_CTRL`` and after every map update. When the window's crossing count
+reaches ``WINDOW``, ``HOT_MAP`` is replaced: a tower is hot when its count,
+this crossing included, is at least ``HOT_CTRL.THRESHOLD`` and the threshold
+is not 0. The counts then clear. ``IRQ_STATUS.HOT_TOWER`` is set by an update
+that makes a tower hot that was not hot before. A window of 0 crossings never
+ends, and the map keeps its value.
+
+``OCCUPANCY`` is the number of active core towers of the last released
+crossing that are not hot in the current map. It is a gauge and is not
+cleared by writes.
+
+Self-check
+~~~~~~~~~~
+
+For a crossing whose configuration has self-check mode set, the region flag
+word of every plane p from 2 to ``PLANES`` is compared with that of plane 1.
+A plane that differs in at least one region sets its bit p − 1 of
+``SELFCHECK_STATUS``, the crossing adds 1 to ``SELFCHECK_COUNT`` and sets
+``IRQ_STATUS.SELFCHECK``. Crossings in normal running are not compared.
+
+Spy buffer
+~~~~~~~~~~
+
+The spy buffer records 16 consecutive slots of four 32-bit links: the four
+object links (``SPY_CTRL.SOURCE`` 0) or the input links B to B + 3 with B the
+select base in ``SPY_CTRL`` bits 15:8 (source 1). Word i (0 to 8) of slot q
+(0 to 15) of link n is the port value of that link in cycle t(k + q) + i,
+where k is the first recorded slot, whatever ``link_valid`` or ``obj_valid``
+show. A base above ``LINKS`` − 4 is taken modulo ``LINKS`` link by link.
+
+Writing ``SPY_CTRL`` with bit 0 set arms the buffer, clears ``SPY_STATUS.DONE``
+and sets ``SPY_STATUS.ARMED``. The first recorded slot k depends on the
+trigger:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trigger
+     - First recorded slot k
+   * - 0 immediate
+     - the first slot whose phase 0 comes after the arming write completes
+   * - 1 test pulse
+     - the slot after the first slot, after arming, whose fast-command sample
+       has the test pulse
+   * - 2 first link error
+     - the first slot to start after a crossing is released with a link in CRC
+       error or crossing mismatch, after arming
+
+When slot k + 15 has been recorded, ``ARMED`` clears, ``DONE`` is set and
+``IRQ_STATUS.SPY_DONE`` is set. Writing ``SPY_CTRL`` with bit 0 clear disarms
+the buffer and ends a capture in progress without ``DONE``. A write with bit 0
+set during a capture starts over with the new settings. While the slot is
+stopped or waiting no slot is recorded. ``SPY_DATA`` reads the recorded words
+at any time, and words not yet recorded read what the buffer held before.
+
+Pattern injection
+~~~~~~~~~~~~~~~~~
+
+Crossing N is injected when ``INJECT_CTRL.ENABLE`` is set and either
+``INJECT_CTRL.MODE`` is 1 or the fast-command sample at t(N) has the test
+pulse. ``INJECT_CTRL`` and ``INJECT_SELECT`` are taken for crossing N as they
+are after every write that completes in cycle t(N) or earlier. In an injected
+crossing, every selected link is released as good with payload word w + 1
+equal to ``PATTERN[w][L]``, whatever its own status, mask or alignment, so the
+pattern passes through the whole trigger and the readout. The links
+themselves are received as usual, and their alignment and skew are not
+changed.
+
+A write to ``PATTERN`` is refused with ``pslverr`` and has no effect while
+``INJECT_CTRL.ENABLE`` is set, and up to t(N) + 28 for the last injected
+crossing N. Reads of ``PATTERN`` are always allowed.
 
 .. list-table:: Monitoring registers
    :header-rows: 1
@@ -1039,83 +1184,120 @@ Monitoring
    * - Address
      - Name
      - Access
+     - Reset
      - Description
    * - 0x1000 + 16L
      - ``LINK_CRC_COUNT[L]``
      - RC
+     - 0
      - crossings with status CRC error
    * - 0x1004 + 16L
      - ``LINK_BCID_COUNT[L]``
      - RC
+     - 0
      - crossings with status crossing mismatch
    * - 0x1008 + 16L
      - ``LINK_DOWN_COUNT[L]``
      - RC
+     - 0
      - crossings with status down
    * - 0x100C + 16L
      - ``LINK_STATUS[L]``
      - RO
+     - 0x0F03
      - status of the last crossing (bits 2:0) and skew (bits 11:8)
    * - 0x1400 + 4(p − 1)
      - ``EG_RATE[p]``
      - RC
+     - 0
      - regions with an E-flag in plane p, summed over crossings
    * - 0x1420
      - ``JET_RATE``
      - RC
+     - 0
      - jets found
    * - 0x1500
      - ``HOT_CTRL``
      - RW
-     - 15:0 window in crossings, 31:16 hot threshold
+     - 0x0800_1000
+     - 15:0 ``WINDOW`` in crossings, 31:16 ``THRESHOLD``
    * - 0x1504 + 4q, q = 0 to 7
      - ``HOT_MAP[q]``
      - RO
+     - 0
      - hot flags of towers 32q to 32q + 31
    * - 0x1530
      - ``OCCUPANCY``
      - RO
-     - nonzero core towers that are not hot, last crossing
+     - 0
+     - active core towers that are not hot, last crossing
    * - 0x1600
      - ``SELFCHECK_STATUS``
      - W1C
+     - 0
      - bit p − 1 set when plane p differed from plane 1 in self-check mode
    * - 0x1604
      - ``SELFCHECK_COUNT``
      - RC
+     - 0
      - crossings with a self-check mismatch
    * - 0x1700
      - ``SPY_CTRL``
      - RW
-     - 0 arm, 2:1 trigger (0 immediate, 1 test pulse, 2 first link error), 3
-       source (0 output links, 1 input links), 15:8 input links 0 to 3 select
-       base
+     - 0
+     - 0 arm, 2:1 trigger (0 immediate, 1 test pulse, 2 first link error,
+       3 never), 3 source (0 object links, 1 input links), 15:8 input link
+       select base B
    * - 0x1704
      - ``SPY_STATUS``
      - RO
-     - 0 armed, 1 done
+     - 0
+     - 0 ``ARMED``, 1 ``DONE``
    * - 0x1800
      - ``INJECT_CTRL``
      - RW
-     - 0 enable, 1 mode (0 on test-pulse crossings, 1 every crossing)
+     - 0
+     - 0 ``ENABLE``, 1 ``MODE`` (0 on test-pulse crossings, 1 every crossing)
    * - 0x1804, 0x1808
      - ``INJECT_SELECT[0..1]``
      - RW
-     - links whose payload is replaced
+     - 0
+     - link L in bit (L mod 32) of word floor(L / 32)
    * - 0x2000 + 4(36q + 4i + n)
      - ``SPY_DATA``
      - RO
-     - spy buffer, crossing q (0 to 15), frame word i (0 to 8), captured link n
+     - undefined
+     - spy buffer, slot q (0 to 15), frame word i (0 to 8), captured link n
        (0 to 3)
    * - 0x4000 + 4(36w + L)
      - ``PATTERN[w][L]``
      - RW
-     - injected payload word w + 1 of link L; a write while injection is
-       enabled is refused with ``pslverr``
+     - 0
+     - injected payload word w + 1 of link L (w 0 to 7)
 
-The monitoring unit is described here so that the register space is fixed.
-Its detailed behaviour (spy buffer layout, hot-tower window) is specified with
-that unit.
+In the reduced build the link registers, ``INJECT_SELECT`` bits and
+``PATTERN`` words exist for links 0 to ``LINKS`` − 1 (8) only, and the
+addresses of the others are unmapped. ``SPY_DATA`` and ``PATTERN`` are read
+with at least two wait states. ``SPY_CTRL`` bit 0 reads 1 while armed, so the
+register reads back as written until the capture ends.
+
+.. list-table:: Monitoring requests that meet
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - a ``HOT_CTRL`` write and the end of a window
+     - the write wins: the counts clear, the map is not updated and a new
+       window starts
+   * - a ``SELFCHECK_STATUS`` clearing write and a mismatch
+     - the bit stays set
+   * - an arming ``SPY_CTRL`` write and a trigger
+     - the trigger counts for the new arming only if it comes after the write
+       completes
+   * - an ``INJECT_CTRL`` write completing at t(N)
+     - the new value applies to crossing N
+   * - a ``PATTERN`` write completing in the cycle that ``ENABLE`` is cleared
+     - refused, because the write that clears ``ENABLE`` completes earlier
 
 Errors and their outcomes
 -------------------------
