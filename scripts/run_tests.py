@@ -14,7 +14,7 @@ from dataclasses import dataclass, field
 from pathlib import Path
 
 ROOT = Path(__file__).absolute().parent.parent
-OUT = ROOT / "build" / "test"
+OUT = Path(os.environ.get("TEST_OUT", ROOT / "build" / "test")).resolve()
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 TOP_DIR = ROOT / "dv" / "tb"
 TOP_LIST = TOP_DIR / "tests.list"
