@@ -42,6 +42,7 @@ module il_l1calo
   il_reg_if mon_bus ();
   il_reg_if readout_bus ();
   il_inject_if #(.LINKS(LINKS)) inject ();
+  il_skew_if #(.LINKS(LINKS)) link_skew ();
   il_col_if #(
       .ROWS (ROWS),
       .LINKS(LINKS)
@@ -98,7 +99,8 @@ module il_l1calo
       .slot      (slot.unit),
       .cfg       (cfg.unit),
       .inject    (inject.receiver),
-      .column    (column.source)
+      .column    (column.source),
+      .link_skew (link_skew.source)
   );
 
   // tower calibration
@@ -184,34 +186,26 @@ module il_l1calo
       .obj_sof  (obj_sof)
   );
 
-  // monitoring, not in this build
-  logic link_error;
-
-  assign inject.pattern = '0;
-  assign inject.select = '0;
-  assign mon_bus.ready = 1'b1;
-  assign mon_bus.read_data = '0;
-  assign mon_bus.error = 1'b1;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      link_error <= 1'b0;
-    end else begin
-      link_error <= 1'b0;
-      if (column.valid && column.group == '0) begin
-        for (int link = 0; link < LINKS; link++) begin
-          if (column.status[link] inside {LINK_CRC_ERR, LINK_BCID_ERR}) begin
-            link_error <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    mon_bus.irq_event = '0;
-    mon_bus.irq_event[IRQ_LINK_ERROR] = link_error;
-  end
+  // monitoring
+  il_mon #(
+      .ROWS  (ROWS),
+      .COLS  (COLS),
+      .HALO  (HALO),
+      .PLANES(PLANES)
+  ) u_mon (
+      .clk      (clk),
+      .rst      (rst),
+      .link_data(link_data),
+      .obj_data (obj_data),
+      .slot     (slot.unit),
+      .cfg      (cfg.unit),
+      .column   (column.sink),
+      .link_skew(link_skew.sink),
+      .region   (region.sink),
+      .jet      (jet.sink),
+      .inject   (inject.pattern_source),
+      .bus      (mon_bus.target)
+  );
 
   // readout, not in this build
   assign readout_bus.ready = 1'b1;

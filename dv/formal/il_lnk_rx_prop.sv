@@ -274,6 +274,7 @@ module il_lnk_rx_prop
     logic [         TOWERS_PER_WORD-1:0][TOWER_CODE_W-1:0] towers;
     logic [                  WORD_W-1:0]                   expected;
     logic                                                  injected_q;
+    logic                                                  injected_held;
     logic                                                  injected;
     logic                                                  good;
 
@@ -284,12 +285,17 @@ module il_lnk_rx_prop
     assign towers[1] = column_code[position][row+1];
     assign expected = result_payload[release_entry][column_group];
 
-    // pattern injection replaces a link's payload and status, so such a link is not checked
+    // Pattern injection replaces a link's payload and status, so such a link is
+    // not checked. The receiver samples the selection one cycle before group 0
+    // and keeps it for the crossing, whatever the selection does later.
     always_ff @(posedge clk) begin
       injected_q <= inject_select[link];
+      if (release_cycle && column_group == '0) begin
+        injected_held <= injected_q;
+      end
     end
 
-    assign injected = inject_select[link] || injected_q;
+    assign injected = (column_group == '0) ? injected_q : injected_held;
     assign good = column_status[link] == LINK_GOOD;
 
     released_good_has_frame :

@@ -13,7 +13,8 @@ module il_lnk_rx
           il_slot_if.unit                               slot,
           il_cfg_if.unit                                cfg,
           il_inject_if.receiver                         inject,
-          il_col_if.source                              column
+          il_col_if.source                              column,
+          il_skew_if.source                             link_skew
 );
 
   localparam int unsigned LINKS_PER_COLUMN = ROWS / TOWERS_PER_WORD;
@@ -67,6 +68,7 @@ module il_lnk_rx
   logic [WORD_INDEX_W-1:0] read_group;
 
   link_status_e [LINKS-1:0] link_status;
+  logic [LINKS-1:0][SKEW_W-1:0] receiver_skew;
   logic [LINKS-1:0][TOWERS_PER_WORD-1:0][TOWER_CODE_W-1:0] link_word;
   logic [LINKS-1:0][TOWERS_PER_WORD-1:0] link_nonzero;
 
@@ -82,6 +84,7 @@ module il_lnk_rx
   logic [WORD_INDEX_W-1:0] column_group;
   tag_t column_tag;
   link_status_e [LINKS-1:0] column_status;
+  logic [LINKS-1:0][SKEW_W-1:0] column_skew;
   logic [COLUMNS_PER_WORD-1:0][ROWS-1:0][TOWER_CODE_W-1:0] column_code;
   logic [COLUMNS_PER_WORD-1:0][ROWS-1:0] column_nonzero;
 
@@ -157,6 +160,7 @@ module il_lnk_rx
         .sof           (sof_q[link]),
         .running       (slot.running),
         .slot_start    (slot.slot_start),
+        .phase         (slot.phase),
         .crossing_zero (crossing_zero_now),
         .bcid          (slot.tag.bcid),
         .masked        (write_mask[link]),
@@ -168,6 +172,7 @@ module il_lnk_rx
         .read_buffer   (release_buffer),
         .read_group    (read_group),
         .status        (link_status[link]),
+        .skew          (receiver_skew[link]),
         .read_word     (link_word[link]),
         .read_nonzero  (link_nonzero[link])
     );
@@ -243,6 +248,7 @@ module il_lnk_rx
       for (int link = 0; link < LINKS; link++) begin
         column_status[link] <= LINK_DOWN;
       end
+      column_skew <= {LINKS{SKEW_NONE}};
       select_held <= '0;
     end else begin
       column_valid <= read_active;
@@ -252,6 +258,7 @@ module il_lnk_rx
       if (read_active && read_group == '0) begin
         column_tag <= release_tag;
         column_status <= beat_status;
+        column_skew <= receiver_skew;
         select_held <= inject.select;
       end
     end
@@ -280,5 +287,6 @@ module il_lnk_rx
   assign column.status = column_status;
   assign column.code = column_code;
   assign column.nonzero = column_nonzero;
+  assign link_skew.skew = column_skew;
 
 endmodule

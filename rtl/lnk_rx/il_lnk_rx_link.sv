@@ -19,6 +19,7 @@ module il_lnk_rx_link
     input  logic                                                 sof,
     input  logic                                                 running,
     input  logic                                                 slot_start,
+    input  logic         [        PHASE_W-1:0]                   phase,
     input  logic                                                 crossing_zero,
     input  logic         [         BCID_W-1:0]                   bcid,
     input  logic                                                 masked,
@@ -30,6 +31,7 @@ module il_lnk_rx_link
     input  logic         [       BUFFER_W-1:0]                   read_buffer,
     input  logic         [   WORD_INDEX_W-1:0]                   read_group,
     output link_status_e                                         status,
+    output logic         [         SKEW_W-1:0]                   skew,
     output logic         [TOWERS_PER_WORD-1:0][TOWER_CODE_W-1:0] read_word,
     output logic         [TOWERS_PER_WORD-1:0]                   read_nonzero
 );
@@ -66,6 +68,7 @@ module il_lnk_rx_link
   logic [BUFFERS-1:0] crc_error;
   logic [BUFFERS-1:0] crossing_error;
   link_status_e verdict;
+  logic [BUFFERS-1:0][SKEW_W-1:0] header_skew;
 
   logic [BUFFERS-1:0][STORED_WORDS-1:0][TOWERS_PER_WORD-1:0][TOWER_CODE_W-1:0] payload;
   logic [BUFFERS-1:0][STORED_WORDS-1:0][TOWERS_PER_WORD-1:0] payload_nonzero;
@@ -138,6 +141,13 @@ module il_lnk_rx_link
     end
   end
 
+  // header phase per buffer, which is the skew of an aligned frame
+  always_ff @(posedge clk) begin
+    if (header_accept) begin
+      header_skew[write_buffer] <= SKEW_W'(phase);
+    end
+  end
+
   // payload buffers, zero towers leave their data flops alone
   always_ff @(posedge clk) begin
     for (int buffer = 0; buffer < BUFFERS; buffer++) begin
@@ -192,8 +202,11 @@ module il_lnk_rx_link
   always_ff @(posedge clk) begin
     if (rst) begin
       status <= LINK_DOWN;
+      skew   <= SKEW_NONE;
     end else if (release_load) begin
       status <= verdict;
+      skew   <= (verdict == LINK_DOWN || verdict == LINK_MASKED) ?
+          SKEW_NONE : header_skew[release_buffer];
     end
   end
 

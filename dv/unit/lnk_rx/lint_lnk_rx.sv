@@ -29,7 +29,8 @@ module lint_lnk_rx
     output logic         [    WORD_INDEX_W-1:0]                               column_group,
     output logic         [COLUMNS_PER_WORD-1:0][  ROWS-1:0][TOWER_CODE_W-1:0] column_code,
     output logic         [COLUMNS_PER_WORD-1:0][  ROWS-1:0]                   column_nonzero,
-    output link_status_e [           LINKS-1:0]                               column_status
+    output link_status_e [           LINKS-1:0]                               column_status,
+    output logic         [           LINKS-1:0][SKEW_W-1:0]                   skew
 );
 
   il_slot_if slot ();
@@ -39,6 +40,7 @@ module lint_lnk_rx
       .ROWS (ROWS),
       .LINKS(LINKS)
   ) column ();
+  il_skew_if #(.LINKS(LINKS)) link_skew ();
 
   assign slot.running = running;
   assign slot.phase = phase;
@@ -60,6 +62,7 @@ module lint_lnk_rx
   assign column_code = column.code;
   assign column_nonzero = column.nonzero;
   assign column_status = column.status;
+  assign skew = link_skew.skew;
 
   il_lnk_rx #(
       .ROWS(ROWS),
@@ -73,7 +76,8 @@ module lint_lnk_rx
       .slot      (slot.unit),
       .cfg       (cfg.unit),
       .inject    (inject.receiver),
-      .column    (column.source)
+      .column    (column.source),
+      .link_skew (link_skew.source)
   );
 
 endmodule

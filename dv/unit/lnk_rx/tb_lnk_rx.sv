@@ -49,6 +49,7 @@ module tb_lnk_rx
       .ROWS (ROWS),
       .LINKS(LINKS)
   ) column ();
+  il_skew_if #(.LINKS(LINKS)) released_skew ();
 
   il_lnk_rx #(
       .ROWS(ROWS),
@@ -62,7 +63,8 @@ module tb_lnk_rx
       .slot      (slot.unit),
       .cfg       (cfg.unit),
       .inject    (inject.receiver),
-      .column    (column.source)
+      .column    (column.source),
+      .link_skew (released_skew.source)
   );
 
   initial begin
@@ -541,6 +543,18 @@ module tb_lnk_rx
 
     if (group == 0) begin
       crossings_checked++;
+      /* verilator unroll_disable */
+      for (int link = 0; link < LINKS; link++) begin
+        if (int'(released_skew.skew[link]) != record.skew[link]) begin
+          report($sformatf(
+                 "crossing %0d link %0d skew %0d, expected %0d",
+                 record.tag.bcid,
+                 link,
+                 released_skew.skew[link],
+                 record.skew[link]
+                 ));
+        end
+      end
       /* verilator unroll_disable */
       for (int link = 0; link < LINKS; link++) begin
         status_seen[expected_status(record, link)]++;

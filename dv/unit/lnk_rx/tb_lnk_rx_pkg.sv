@@ -62,6 +62,7 @@ package tb_lnk_rx_pkg;
     bit [WORD_W-1:0] pattern[PAYLOAD_WORDS][FULL_LINKS];
     bit evaluated;
     link_status_e status[FULL_LINKS];
+    int skew[FULL_LINKS];
     bit [WORD_W-1:0] payload[FULL_LINKS][PAYLOAD_WORDS];
   endclass
 
@@ -163,6 +164,7 @@ package tb_lnk_rx_pkg;
       /* verilator unroll_disable */
       for (int link = 0; link < links; link++) begin
         crossing.status[link] = LINK_DOWN;
+        crossing.skew[link]   = SKEW_NONE;
         /* verilator unroll_disable */
         for (int word = 0; word < PAYLOAD_WORDS; word++) begin
           crossing.payload[link][word] = '0;
@@ -189,6 +191,7 @@ package tb_lnk_rx_pkg;
               end else begin
                 crossing.status[link] = LINK_GOOD;
               end
+              crossing.skew[link] = skew[link];
               continue;
             end
             aligned[link] = 0;
@@ -225,6 +228,7 @@ package tb_lnk_rx_pkg;
                 acquired[skew[link]]++;
                 read_payload(link, header, crossing);
                 crossing.status[link] = LINK_GOOD;
+                crossing.skew[link]   = skew[link];
               end else begin
                 down_since[link] = header + PAYLOAD_WORDS;
               end

@@ -1,0 +1,1 @@
+rtl/mon/il_mon_chk.sv
