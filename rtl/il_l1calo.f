@@ -28,6 +28,7 @@ rtl/lib/il_clock_gate.sv
 -f rtl/esum/files.f
 -f rtl/obj_sort/files.f
 -f rtl/out_fmt/files.f
+-f rtl/ro_buf/files.f
 -f rtl/mon/files.f
 
 // top

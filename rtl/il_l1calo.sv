@@ -207,14 +207,25 @@ module il_l1calo
       .bus      (mon_bus.target)
   );
 
-  // readout, not in this build
-  assign readout_bus.ready = 1'b1;
-  assign readout_bus.read_data = '0;
-  assign readout_bus.error = 1'b1;
-  assign readout_bus.irq_event = '0;
-  assign m_axis_tdata = '0;
-  assign m_axis_tvalid = 1'b0;
-  assign m_axis_tlast = 1'b0;
-  assign throttle = 1'b0;
+  // readout
+  il_ro_buf #(
+      .ROWS         (ROWS),
+      .COLS         (COLS),
+      .HALO         (HALO),
+      .PIPE_DEPTH   (PIPE_DEPTH),
+      .DERAND_EVENTS(DERAND_EVENTS)
+  ) u_ro_buf (
+      .clk          (clk),
+      .rst          (rst),
+      .slot         (slot.unit),
+      .cfg          (cfg.unit),
+      .column       (column.sink),
+      .bus          (readout_bus.target),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tlast (m_axis_tlast),
+      .throttle     (throttle)
+  );
 
 endmodule

@@ -10,6 +10,7 @@ rtl/lib/il_lib_chk.sv
 -f rtl/esum/chk.f
 -f rtl/obj_sort/chk.f
 -f rtl/out_fmt/chk.f
+-f rtl/ro_buf/chk.f
 -f rtl/mon/chk.f
 
 // formal properties, also run in simulation

@@ -1,0 +1,169 @@
+il_ro_buf
+=========
+
+``il_ro_buf`` writes the raw core towers, link statuses and tags of every
+crossing into the readout pipeline, turns each accept into an event, copies the
+window of the event from the pipeline into the derandomizer, and sends the
+event over AXI4-Stream with zero suppression. The rules it follows are those of
+the specification, section "Readout".
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``il_ro_buf``
+     - unit top, wiring of the parts below
+   * - ``il_ro_buf_pipe``
+     - staging register, pipeline banks and their write schedule
+   * - ``il_ro_buf_accept``
+     - window check, event numbers, occupancy, drops and ``throttle``
+   * - ``il_ro_buf_fifo``
+     - event queue and copy queue on ``il_ram_1r1w``
+   * - ``il_ro_buf_copy``
+     - copy engine from the pipeline to the derandomizer
+   * - ``il_ro_buf_derand``
+     - derandomizer array and its port arbitration
+   * - ``il_ro_buf_load``
+     - fetch of one crossing from the derandomizer and its tower ranks
+   * - ``il_ro_buf_zs``
+     - beat sequence, lane select and stream output
+   * - ``il_ro_buf_regs``
+     - readout registers and interrupt causes
+   * - ``il_ro_buf_chk``
+     - bound checker
+
+Pipeline
+--------
+
+A crossing is stored as four rows of 1024 code bits and 34 side bits, at row
+address 4 (x mod ``PIPE_DEPTH``) + q for slot index x. Row q holds core towers
+64q to 64q + 63 in tower-index order (tower q alone in the reduced build), the
+order of the bitmap and code beats of the record, so the suppressor never has
+to transpose a crossing. The side rows together hold the statuses of links 0 to
+35 (3 bits each, links that do not exist are 0), the crossing number and the
+full slot index, with the slot index in the side row of row 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of the 136 side bits
+     - Content
+   * - 107:0
+     - status of link L in bits 3L + 2 to 3L
+   * - 119:108
+     - crossing number
+   * - 135:120
+     - slot index
+
+Rows are grouped into banks of 256 rows, each one ``il_ram_1p`` of 1024 bits
+(four 256 by 256 macros) beside one of 34 bits. The full build has eight banks,
+the reduced build one bank of 16 rows. A crossing lies in one bank, and only the
+bank of an access has its enable high.
+
+A tower-index row needs every core column, so the column stream is first
+collected in a staging register of 256 codes. Each code register loads only
+with its own column group, and the side bits load with the first core column.
+The four rows are written in the four cycles after the last core column (group
+6 in the full build, group 1 in the reduced build), which ends before the first
+core column of the next crossing reloads the staging register and well before
+an accept four slots later can read the crossing. Writes are never delayed. A
+slot that carries no crossing has no column stream and writes nothing.
+
+Accepts and events
+------------------
+
+A carried-a-crossing flag per slot age, shifted at every slot start, tells which
+of the last U slots carried a crossing. Flags reset to 0, so slots before the
+start read as empty. In every cycle the window check is evaluated for both
+configuration banks and registered, so at the slot start the settings of the
+accept's sample cycle are used. A window is in error when L is above U, when
+L − W + 1 is below 4, or when one of its slots did not carry a crossing.
+
+At an accept the event takes the next event number and needs one crossing of
+space for a window error, W otherwise. It is dropped when the occupancy plus
+that need is above ``4 * DERAND_EVENTS``. A kept event enters the event queue
+with its number, accept slot, first window slot, W, error flag and the dropped
+flag, which is set when an accept was dropped since the last kept one. A kept
+event without error also enters the copy queue with its first slot and W. Both
+queues are ``4 * DERAND_EVENTS`` deep, which is enough because every held event
+counts at least one crossing.
+
+Copy
+----
+
+The copy engine takes the windows in order and reads one pipeline row in every
+cycle that no pipeline write uses, five of every nine cycles. The row passes
+through one register and is written into the derandomizer in the following
+cycle. A crossing therefore needs four free cycles, and one accept every three
+slots at W = 3 asks for four of the five. Copy writes take the derandomizer port
+before any suppressor read, because the pipeline row behind them can be
+overwritten.
+
+The crossings of the derandomizer form a ring of ``4 * DERAND_EVENTS`` places,
+filled by the copy engine and emptied by the suppressor in the same order, so
+no address is kept with an event. The occupancy rule guarantees a free place
+for every crossing that is copied.
+
+A window slot is lost when its rows were overwritten before they were read. The
+four writes of a crossing are consecutive and the copy reads the rows in order,
+so a copy that read any row of a later crossing also read row 3 of it, and the
+slot index stored in row 3 then differs from the window slot. The suppressor
+makes that comparison and sends the lost record.
+
+Suppressor
+----------
+
+``il_ro_buf_load`` reads the four rows of the next copied crossing into a
+buffer of 256 codes, then computes in two registered steps the rank of every
+nonzero tower (the number of nonzero towers before it): prefix counts within
+groups of 16 towers, then the bases of the groups and the count n. The next
+fetch starts in the cycle the buffer is handed on.
+
+``il_ro_buf_zs`` holds the crossing being sent and completes the ranks as it
+takes it over. Its sequencer issues one beat per cycle: the event header, then
+per record the record header, two status beats, four bitmap beats and
+ceil(n / 4) code beats. Code beat k takes the towers with rank 4k to 4k + 3,
+lane rank mod 4, so the compaction is a select on precomputed ranks and has no
+loop over cycles. The select is split over two stages: the first steers every
+tower to its lane and reduces each group of 16 towers, the second merges the
+16 groups. A record whose stored slot index differs from its window slot is
+sent as a lost record. The event header is issued only once every crossing of
+its window is in the derandomizer or the buffers.
+
+Beats enter a queue of 16 words behind the output register, and a beat is
+issued only when the queue has a place for it, so nothing in the pipeline
+stalls. The first beat of an event leaves only when 12 beats or the whole event
+are queued. The margin covers the fetch of the next crossing of the window,
+which copy writes can delay, so that an event normally goes out without a gap
+while ``m_axis_tready`` is high. The output register holds its beat while
+``m_axis_tready`` is low, and reset clears it.
+
+Occupancy and throttle
+----------------------
+
+The accept is seen one cycle after its sample, so the internal occupancy is
+that of the specification one cycle later. The release of an event, from the
+cycle of its last transfer, is delayed by one cycle to match, and ``throttle``
+is decided from the next occupancy value, which gives the port timing of the
+specification. ``RO_THROTTLE_COUNT`` counts slot starts whose preceding cycle,
+the port phase 0, had ``throttle`` high.
+
+Registers
+---------
+
+``il_ro_buf_regs`` answers in the first cycle of every request, which gives
+the one wait state of the readout range. Counters stop at their maximum, and an
+increment that meets a clearing write leaves 1. Unlisted addresses and writes to
+``RO_OCCUPANCY`` answer with an error. A drop pulses
+``irq_event[IRQ_DERAND_OVERFLOW]`` and a kept window error pulses
+``irq_event[IRQ_WINDOW_ERROR]``.
+
+Checks
+------
+
+``il_ro_buf_chk`` is bound into every instance. It checks the stream hold and
+reset rules, the bounds of both queues, of the occupancy and of the copied
+crossings, and that event headers leave in accept order with nothing lost or
+duplicated and with the dropped flag exactly at a gap. The same ordering
+property is proved by ``dv/formal/ro_order.sby`` (see the verification plan).

@@ -1,0 +1,1 @@
+rtl/ro_buf/il_ro_buf_chk.sv

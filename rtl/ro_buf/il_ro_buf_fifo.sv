@@ -1,0 +1,65 @@
+module il_ro_buf_fifo #(
+    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned DEPTH   = 16,
+    localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 2)
+) (
+    input  logic               clk,
+    input  logic               rst,
+    input  logic               push,
+    input  logic [  WIDTH-1:0] push_data,
+    input  logic               pop,
+    output logic               valid,
+    output logic [  WIDTH-1:0] data,
+    output logic [COUNT_W-1:0] count,
+    output logic               full
+);
+
+  localparam logic [COUNT_W-1:0] LIMIT = COUNT_W'(DEPTH);
+
+  logic [ ADDR_W-1:0] write_pointer;
+  logic [ ADDR_W-1:0] read_pointer;
+  logic [COUNT_W-1:0] stored;
+  logic               load;
+
+  // the output word is the read data of the array, which holds until the next read
+  assign load  = stored != '0 && (!valid || pop);
+  assign full  = stored == LIMIT;
+  assign count = stored + COUNT_W'(valid);
+
+  il_ram_1r1w #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_ram (
+      .clk          (clk),
+      .write_enable (push),
+      .write_address(write_pointer),
+      .write_data   (push_data),
+      .read_enable  (load),
+      .read_address (read_pointer),
+      .read_data    (data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      write_pointer <= '0;
+      read_pointer <= '0;
+      stored <= '0;
+      valid <= 1'b0;
+    end else begin
+      if (push) begin
+        write_pointer <= (write_pointer == ADDR_W'(DEPTH - 1)) ? '0 : write_pointer + 1'b1;
+      end
+      if (load) begin
+        read_pointer <= (read_pointer == ADDR_W'(DEPTH - 1)) ? '0 : read_pointer + 1'b1;
+      end
+      stored <= stored + COUNT_W'(push) - COUNT_W'(load);
+      if (load) begin
+        valid <= 1'b1;
+      end else if (pop) begin
+        valid <= 1'b0;
+      end
+    end
+  end
+
+endmodule
