@@ -11,10 +11,10 @@ SEED ?= 1
 TESTS ?=
 RUN_TESTS := $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --seed $(SEED)
 
-.PHONY: help lint elab test formal mutants mutants-ci synth pnr coverage ci clean
+.PHONY: help lint elab test readout-full formal mutants mutants-ci synth pnr coverage ci clean
 
 help:
-	@echo "targets: lint elab test test-<unit> formal mutants mutants-ci synth pnr coverage ci clean"
+	@echo "targets: lint elab test test-<unit> readout-full formal mutants mutants-ci synth pnr coverage ci clean"
 	@echo "options: TESTS=\"<test> ...\" JOBS=<n> SEED=<n>"
 
 lint:
@@ -28,6 +28,11 @@ test:
 
 test-%:
 	$(RUN_TESTS) --tests "unit/$*"
+
+# the two readout acceptance tests at 100,000 crossings instead of the CI length
+readout-full:
+	READOUT_CROSSINGS=100000 TEST_OUT=$${TEST_OUT:-build/readout_full} \
+	  $(RUN_TESTS) --run-timeout 7200 --tests "top/readout top/readout_full_occupancy"
 
 formal:
 	bash scripts/formal.sh

@@ -9,7 +9,9 @@ stimulus checks. The same package generates the top-level test cases, so a test
 case is a stimulus built by a generator and completed by the model. The file
 format of a test case is shared with the testbench.
 
-The model covers the full build only (24 by 24 towers, 36 links, six planes).
+The model follows one build of the chip at a time. The full build (24 by 24
+towers, 36 links, six planes) is the default, and ``--geometry reduced``
+selects the reduced build (6 by 6 towers, 9 links, two planes).
 
 Structure
 ---------
@@ -39,11 +41,27 @@ records.
      - register map, field masks and reset values, one bank of committed
        settings (``Settings``)
    * - ``geometry.py``
-     - grid sizes, tower to link mapping, payload packing, energy decode table
+     - the builds (``FULL``, ``REDUCED``) and ``use``, which sets the grid sizes
+       and tables of every module for one of them, tower to link mapping,
+       payload packing, energy decode table
    * - ``crc.py``
      - CRC-16 with polynomial 0x1021, bit-serial, table-driven and vectorised
+   * - ``monitor.py``
+     - monitoring registers, hot towers, self-check, spy buffer, pattern
+       injection, ``IRQ_STATUS`` causes of the monitoring unit and the ``irq``
+       output, the ``force_flags`` and ``irq`` stimulus lines
    * - ``case.py``, ``traffic.py``, ``gen.py``
      - test case builder, tower deposits, the top-level tests
+   * - ``gen_monitor.py``
+     - the monitoring tests, registered in the test table of ``gen.py``
+   * - ``gen_trigger.py``
+     - the cluster ET priority test, registered in the test table of ``gen.py``
+   * - ``readout.py``
+     - ``Readout`` (accepts, windows, derandomizer occupancy, events, readout
+       registers), the crossing library (``Library``, ``LibrarySlot``) and
+       ``ReadoutModel``, the chip model with the readout
+   * - ``gen_readout.py``
+     - the readout tests, registered in the test table of ``gen.py``
    * - ``selftest.py``
      - runs the self-checks in ``dv/model/tests``
 
@@ -68,10 +86,15 @@ Use
        written as ``?`` filled in
    * - ``python3 -m ilmodel.selftest``
      - the model's own checks
-   * - ``dv/tb/gen.sh NAME DIR``
-     - the hook the test runner calls, same as ``--test``
+   * - ``python3 -m ilmodel.gen --geometry reduced --test NAME --out DIR``
+     - the same for the reduced build
+   * - ``dv/tb/gen.sh NAME DIR [OPTIONS]``
+     - the hook the test runner calls, same as ``--test`` with the options
+       passed on
 
 Every test uses a fixed seed, so its files are the same on every run.
+``READOUT_CROSSINGS`` in the environment sets the length of ``readout`` and
+``readout_full_occupancy`` (10,000 crossings without it).
 
 What is modelled
 ----------------
@@ -107,6 +130,128 @@ counter increment, and 63 cycles after a crossing with a link error for
 stimulus that breaks the rules of the test case format, stops the generator
 with an error instead of writing a guess.
 
+Monitoring
+----------
+
+``Monitor`` works on the crossings once their physics is known, except for
+pattern injection, which is applied to each crossing right after the link
+receivers and before the physics. An injected link gets status good and the
+towers of its ``PATTERN`` words in the crossing's status and raw grid, so the
+object frames and every later consumer of the released codes follow the
+pattern. The link's own status is kept beside it for ``LINK_STATUS``.
+
+Every register of the monitoring range has a history of changes, each placed
+in the window of cycles that the specification allows. A released crossing N
+changes the link counters, ``LINK_STATUS`` and ``IRQ_STATUS.LINK_ERROR`` in
+t(N) + 21 to t(N) + 26, ``HOT_MAP``, ``OCCUPANCY`` and
+``IRQ_STATUS.HOT_TOWER`` in t(N) + 21 to t(N) + 30, and the rate counters
+and the self-check in t(N) + 41 to t(N) + 50. Changes of one register by the
+unit come in crossing order even where their windows overlap. A crossing is
+ordered against a write by its release at t(N) + 20. A spy word
+of port cycle c is recorded in c to c + 9, and ``SPY_STATUS``, ``SPY_CTRL``
+and ``IRQ_STATUS.SPY_DONE`` change in the nine cycles after the last word.
+The last two windows are the model's choice, because the specification gives
+no bound.
+
+Accesses to the monitoring range take at least one wait state, and
+``SPY_DATA`` and ``PATTERN`` at least two. The specification gives no upper
+bound, so the model assumes at most seven. A read is pinned down when its
+register holds one value over every cycle in which it can complete, and is
+written as ``x`` otherwise. A write takes effect somewhere in the cycles after
+those in which it can complete. A blocking access counts from its first
+possible completion, because the testbench waits for it before the next
+command.
+
+The generator stops with an error where the order of two events is not
+pinned down and matters:
+
+* an access that would queue behind an in-block monitoring access,
+* a write whose window overlaps a change of the same register by the unit,
+* a ``HOT_CTRL`` write that may complete before or after the release of a
+  crossing, or after the release of a crossing that ends a window and before
+  its map update,
+* an ``INJECT_CTRL`` or ``INJECT_SELECT`` write that may complete either
+  before or after t(N) of a crossing, or a ``PATTERN`` write that may be
+  refused or not,
+* an arming ``SPY_CTRL`` write that may complete before or after the phase 0,
+  test pulse or link-error release that would trigger it, and a ``SPY_CTRL``
+  write without byte 0 while the buffer is armed,
+* a ``force_flags`` line that covers part of the flag cycles of a crossing
+  with flags in that plane,
+* an ``irq`` check within six cycles of a change of ``IRQ_STATUS`` or
+  ``IRQ_ENABLE``, or within three cycles of the window of a monitoring cause.
+
+The region flags of crossing N are taken to be on the region interface
+somewhere in t(N) + 20 to t(N) + 41, from the unit budget. A ``force_flags``
+line that covers that span clears the plane's flags of crossing N for the rate
+counters and the self-check comparison. The object frames are not changed,
+because in self-check mode the region code is the same with any plane that
+still flags the region.
+
+The tests start every access at least nine cycles after a monitoring access,
+so the master is always free for it.
+
+Readout
+-------
+
+``Control`` hands every accept it samples to ``Readout`` with the slot record
+of the accept's slot, whose bank gives L and W. The readout keeps the slot
+records since the last reset by slot index, so a window slot is in error when
+s − x is outside 4 to ``PIPE_DEPTH`` − 32 or its record is missing (before the
+start) or carries no crossing (draining). Each accept takes the next event
+number, counted from 0 after every reset. Once the link receivers have run,
+the records of each event are built from the crossing of each window slot: the
+status of every link and the raw core codes of the good links, in tower order.
+
+The model does not know when the chip sends a beat, so it cannot follow the
+derandomizer in general. The case's ``ready`` line names a block and a beat
+count. Before that block, with a beat count of 0, no beat can leave, so every
+event accepted since reset is still held and the occupancy rule decides each
+drop exactly. The occupancy then only grows, so ``throttle`` is low at phase 0
+up to the slot of the accept that reaches the high mark and high from the next
+slot until the stream is released, which the ``throttle_at`` lines state. Every
+other accept is taken as not dropped. A reset before that block ends the stream
+after the beat count, so the events sent by then are written as ``event`` lines
+and the one in progress as a ``partial`` line.
+
+``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``, ``RO_WINDOW_ERROR_COUNT``,
+``IRQ_STATUS.DERAND_OVERFLOW`` and ``IRQ_STATUS.WINDOW_ERROR`` are not pinned
+down from t(s) to t(s) + 5 after an accept at t(s). ``RO_WATERMARK`` is read and
+written as a plain register. ``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT`` follow
+the stream timing, and an access to them stops the generator. Readout accesses
+are modelled as blocking accesses only, because their wait states are not
+specified.
+
+A ``LibrarySlot`` names a library crossing and a crossing number instead of
+carrying frames. ``ReadoutModel`` builds the timeline without them and then
+writes the library frames into the link traces, so the link receivers see them
+as ordinary frames. ``--stim`` does not read the ``skew``, ``lib`` and ``use``
+lines.
+
+Reduced build
+-------------
+
+Every size of the model comes from ``geometry.py``. The modules read the
+sizes when they run, and a module that keeps a table sized by the build
+(``physics.py``, ``regs.py``, ``monitor.py``) registers it with
+``geometry.follow``, so that ``geometry.use`` rebuilds it. The build is chosen
+once per run, before the stimulus is built.
+
+The reduced build has one region, one jet position, nine geometry-mask groups
+and nine links. Link L carries rows 2(L mod 3) and 2(L mod 3) + 1, and only
+payload words 1 and 2 carry towers. The other six words are framed and covered
+by the CRC, so the generator fills them with random words, which the model
+ignores. The object frame keeps the layout of the full build with one region
+code, at most one e/γ object and one jet and nine link bad flags.
+
+The shadow registers of the reduced build are ``ROW_FACTOR`` 0 to 5,
+``COL_FACTOR`` 0 and 1, ``LINK_MASK[0]`` for links 0 to 8 and ``GEOM_MASK[0]``
+for groups 0 to 8, besides the registers that do not depend on the size. The
+specification does not say whether the other addresses of the full build are
+unmapped there, so the model stops with an error on an access to one of them.
+It also does not say whether ``PLANE_CTRL.ENABLE`` keeps the bits of planes 3
+to 6, so a read of ``PLANE_CTRL`` is written with ``x`` as its data.
+
 Readings of the specification
 -----------------------------
 
@@ -129,23 +274,47 @@ Where the specification leaves a choice, the model takes the reading below.
      - the first header decides, a stray word without ``link_sof`` before it is ignored
    * - aligned link broken in a crossing-zero slot
      - down from that crossing, it does not realign on the same crossing-zero
+   * - raw codes released for a bad link
+     - 0, so its towers are never active for the hot-tower counts
+   * - ``JET_RATE``
+     - every jet position that holds a jet, not only the eight sent
+   * - ``SPY_DATA`` of an object link in a cycle without an object frame
+     - not pinned down
+   * - ``SPY_DATA`` after reset
+     - not pinned down (its reset value is undefined)
+   * - a spy capture meeting a reset
+     - ended without ``DONE``, like every other monitoring state
+   * - changes of a crossing started before a reset
+     - lost if they would fall in or after the reset
+   * - W field of an event header with ``READOUT.WINDOW`` 0
+     - 1, the window that was read
+   * - accept with the crossing-zero that starts the slot
+     - acts, and its window lies before the start
+   * - accepts less than three slots apart
+     - not pinned down (a record may be lost), the generator stops
+   * - dropped accept whose window is in error
+     - not pinned down (size of the event and the window error count), the
+       generator stops
+   * - window of crossings from before a restart, read after the next
+       crossing-zero
+     - not pinned down (whether the window lies before the start), the
+       generator stops
 
 The generator avoids the cases that the specification does not settle at all: a
 crossing-zero in the cycle the slot stops, a commit still pending when the slot
-stops, ``CTRL.RESTART`` written at phase 8 or 0, other fast commands with the
-crossing-zero that starts the slot, a read of ``BCID`` while the slot is not
-running, and a read of ``SLOT_INDEX`` while the slot waits after a restart.
+stops, ``CTRL.RESTART`` written at phase 8 or 0, fast commands other than an
+accept with the crossing-zero that starts the slot, a read of ``BCID`` while
+the slot is not running, and a read of ``SLOT_INDEX`` while the slot waits
+after a restart.
 
 Not yet modelled
 ----------------
 
-The readout pipeline, the derandomizer and the AXI4-Stream events, the
-monitoring unit (link and rate counters, hot towers, self-check comparison, spy
-buffer, pattern injection) and the ``irq`` output are not modelled. Accepts and
-test pulses are accepted in the stimulus and have no effect in the model.
-Accesses to the monitoring and readout ranges are refused by the generator,
-except blocking reads with both fields ``x``, because their wait states are not
-specified. The reduced build is not modelled.
+The timing of the readout stream, so drops outside a held stream,
+``throttle``, ``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT``, and in-block accesses
+to the readout range. ``--stim`` does not read the
+``force_flags`` and ``irq`` lines, so a hand-written stimulus cannot use
+them.
 
 Top-level tests
 ---------------
@@ -195,6 +364,29 @@ Top-level tests
        crossing-zeros and a restart request ignored while draining, a commit
        made while draining, the waiting state, a new crossing-zero with links at
        new skews
+   * - ``monitor_links``, ``monitor_hot``, ``monitor_selfcheck``,
+       ``monitor_spy``, ``monitor_inject``, ``monitor_reset``
+     - the monitoring unit, listed with the testbench tests
+   * - ``eg_priority``
+     - decoy templates that fire next to the template assigning into a region,
+       in the winning plane and in a lower one, with distinct inner sums and a
+       saturated tower in one of the two (see the verification description)
+   * - ``readout``, ``readout_full_occupancy``, ``readout_orbit``,
+       ``readout_links``, ``readout_resync``, ``readout_reset``
+     - the readout, listed with the testbench tests
 
 Every test ends with ``CTRL.RESTART`` and six drain slots, so that the slot has
 stopped before the final idle cycles and every crossing has its slot block.
+
+``smoke``, ``physics`` and ``eg_priority`` also run in the reduced build, where
+the traffic generators place their deposits by the sizes of the build.
+``eg_priority`` checks every decoy against the model before it writes the
+case, and stops with an error when a pattern does not give the intended
+firing, cluster ET or saturation flag.
+
+The expectation file of every test has a ``priority`` note, in which the model
+counts over all crossings the regions with a candidate, the regions with more
+than one template of the winning plane assigning into them and their priority
+positions, the regions where a template ahead of the assigning one fired in the
+winning plane and assigned elsewhere, and those where one fired in another
+plane.

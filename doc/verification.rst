@@ -66,6 +66,14 @@ The fast-command driver is part of ``tb_env``. The testbench does not model
 the chip. It does not know whether the slot runs and only drives what the
 stimulus asks for.
 
+The testbench is built a second time around the reduced build, from
+``dv/tb/tb_reduced.f``. That file sets the parameters of ``rtl/build_formal.f``
+on ``tb_l1calo`` with ``-G``, and ``tb_l1calo`` passes them to ``il_l1calo`` and
+derives the link count from ``ROWS``. The interface keeps the 36 link lanes of
+the full build and only the lower ``LINKS`` lanes are connected, so the case
+reader rejects a frame, gap or stray word on a link that the build does not
+have. The first line of the log gives the build.
+
 Case files
 ----------
 
@@ -139,6 +147,13 @@ Stimulus
        master is free. ``err`` is 0, 1 or ``x``.
    * - ``apb <phase> read <addr> <data|x> <err>``
      - an APB read with its expected data and ``pslverr``
+   * - ``force_flags <phase> <plane> <n>``
+     - the region E-flags of plane p (decimal, 2 to ``PLANES``) are forced
+       to 0 on the region interface inside the chip (``dut.region``) from
+       that phase of this block for n cycles (decimal, 1 to 1,000), then
+       released. It only serves to provoke a self-check mismatch.
+   * - ``irq <phase> <0|1>``
+     - the expected value of ``irq`` in that phase of this block
 
 A link with no word in a cycle has ``link_valid``, ``link_sof`` and
 ``link_data`` at 0. Two frames that drive one link in the same cycle are a
@@ -151,6 +166,30 @@ has drained), the stimulus contains only consecutive ``slot`` blocks, so block
 starts are exactly nine cycles apart and register accesses use ``apb`` lines.
 ``idle`` and the blocking accesses are used before the first crossing-zero,
 after a restart has stopped the slot, and at the very end.
+
+Crossing library
+~~~~~~~~~~~~~~~~
+
+Long readout runs would need hundreds of megabytes of literal ``frame``
+lines, so a stimulus can define payloads once and refer to them from its slot
+blocks. The ``skew`` and ``lib`` lines come before the first ``slot``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Effect
+   * - ``skew <s0> ... <s35>``
+     - header phase of every link (decimal, 0 to 8) for the ``use`` lines
+   * - ``lib <n> <L> <w1> ... <w8>``
+     - payload words 1 to 8 of link L (decimal) in library crossing n
+       (decimal, 0 to 1,000,000). Each link of a crossing is defined at most
+       once.
+   * - ``use <n> <bcid>``
+     - in a slot block, a frame on every link that library crossing n
+       defines, with its header at the link's skew and the header
+       {bcid[11:0], status 0, CRC-16 of w1 to w8}. At most one per block, and
+       the frames follow the rules of ``frame`` lines.
 
 Expectation
 ~~~~~~~~~~~
@@ -167,12 +206,37 @@ Expectation
        then of links 1, 2 and 3. At most one line per block.
    * - ``note <text>``
      - printed at start-up and otherwise ignored
+   * - ``ready <pattern> <block> <beats>``
+     - the sink's ready pattern (``always``, ``random`` or ``stall``) from the
+       first cycle of block ``block`` (decimal). Before it, ``m_axis_tready``
+       is high only while fewer than ``beats`` (decimal) beats have been
+       transferred since cycle 0, so 0 holds the stream.
+   * - ``stream <n>``
+     - the stream contents are compared, and n (decimal) event lines follow.
+       Without it the contents are not compared.
+   * - ``event <r> <beat 0> ... <beat k>``
+     - one event, every beat in 16 hex digits, ``m_axis_tlast`` on the last.
+       r (decimal) is the number of ``reset`` commands before the accept.
+   * - ``partial <r> <beat 0> ... <beat k>``
+     - the beats of an event that the next reset cuts after beat k
+   * - ``throttle <p>``
+     - ``throttle`` must be high at phase 0 in fewer than p percent
+       (decimal) of the slot blocks
+   * - ``throttle_at <first> <last> <0|1>``
+     - the value of ``throttle`` in the first cycle of blocks ``first`` to
+       ``last`` (decimal)
 
 The header of block N must appear at t(N) + 54, where t(N) is the first cycle
 of the block. Because blocking accesses may take wait states, expectations are
 tied to blocks and not to absolute cycles. The testbench checks that the four
 headers of a line carry the same crossing number and status and that each
 header CRC matches its payload, so a malformed expectation fails the test.
+
+Event lines are in the order of the accepts, their reset counts never
+decrease, and the first beat of each is an event header (0xEB in bits 63:56).
+Events have no fixed timing, so they are tied to neither blocks nor cycles. An
+accept that the model drops has no line, and its number is missing from the
+sequence.
 
 Checks
 ------
@@ -247,19 +311,42 @@ access to the next, because the chip ignores it.
 
 The sink drives ``m_axis_tready`` with one of three patterns: ``always``,
 ``random`` (a xorshift generator with a fixed seed, ready half of the time)
-and ``stall`` (ready for 32 cycles out of every 512). The pattern follows
-from the test name (``random`` for physics, reconfig, corners and restart,
-``stall`` for link_faults, wrap and reset_mid, ``always`` otherwise) and
-``+ready=<pattern>`` overrides it. The readout contents are not checked yet.
+and ``stall`` (ready for 32 cycles out of every 512). The pattern comes from
+the ``ready`` line of the case. Without one it follows from the test name
+(``random`` for physics, reconfig, corners and restart, ``stall`` for
+link_faults, wrap and reset_mid, ``always`` otherwise). ``+ready=<pattern>``
+overrides both.
+
+Readout stream
+~~~~~~~~~~~~~~
+
+When the case has a ``stream`` line, the sink collects every transferred beat
+and closes an event at ``m_axis_tlast``. The event is matched by the number in
+its header against the expected events of the same reset count, from the
+first one not yet matched. The events passed over are counted as missing, and
+an event whose number is not found there is counted as extra, which also
+catches a duplicate. A matched event must equal its line beat for beat and in
+length. The first differing beat is reported.
+
+The first cycle of a reset ends the event in progress, which must then match
+a ``partial`` line, and every event expected before the reset that was not
+seen is missing. After the last cycle, beats without ``m_axis_tlast`` and
+events not seen fail the test.
+
+The sink samples ``throttle`` in the first cycle of every slot block outside
+reset and reports the fraction of blocks with ``throttle`` high. A
+``throttle`` line makes it a check, and ``throttle_at`` lines check the value
+block by block.
 
 Verdict
 ~~~~~~~
 
 The test passes when the case was read without error, the stimulus contained
-a reset, every ``obj`` line was checked or cut by reset, no check above
-failed, the latency was 54 for every header, every APB access completed and
-the cycle watchdog did not fire. The watchdog limit is the number of cycles
-the stimulus names, plus 64 cycles per blocking access, plus 10,000.
+a reset, every ``obj`` line was checked or cut by reset, every event line was
+matched exactly, no check above failed, the latency was 54 for every header,
+every APB access completed and the cycle watchdog did not fire. The watchdog
+limit is the number of cycles the stimulus names, plus 64 cycles per blocking
+access, plus 10,000.
 
 A bound assertion of the design that fails stops Verilator with its own
 ``%Error`` message. There is then no verdict line, and the test runner counts
@@ -295,6 +382,14 @@ check is marked ``<< fail`` and followed by its first ten messages.
      - frames seen and header CRC errors
    * - ``apb``
      - accesses, errors, accesses left over or abandoned, the longest wait
+   * - ``irq``
+     - ``irq`` checks made and failed, and the ``force_flags`` lines applied
+   * - ``events checked``
+     - with a ``stream`` line: events exact, expected, seen, missing, extra
+       and cut by reset, and the records of the exact complete events
+   * - ``throttle``
+     - slot blocks with ``throttle`` high at phase 0, their share, the limit
+       of the ``throttle`` line and the blocks checked by ``throttle_at``
    * - ``apb idle``, ``axis``, ``reset values``, ``unknown bits``
      - the port checks
 
@@ -357,9 +452,243 @@ with the same name.
      - ``CTRL.RESTART`` with its six draining slots, the waiting state and the
        start at the next crossing-zero
      - every frame exact, no frame for the slots without a crossing
+   * - ``monitor_links``
+     - CRC errors, crossing-number mismatches and both at once on two links
+       per crossing, skews 0 to 8, a masked link, a link that drops in
+       mid-frame and returns at another skew, a lost header, ``irq`` with
+       ``IRQ_ENABLE.LINK_ERROR`` set and cleared, then every link at each of
+       the other skews after restarts
+     - every frame exact, the link counters, ``LINK_STATUS``, the rate
+       counters, ``IRQ_STATUS`` and ``irq`` as the model gives them, and
+       the link realigned at the next crossing-zero
+   * - ``monitor_hot``
+     - towers active in all, 12, 11 and 8 of 16 crossings with a window of 16
+       and a threshold of 12, a hot tower that cools and another that heats,
+       then a window of 0, a threshold of 0 and a ``HOT_CTRL`` write in
+       mid-traffic
+     - ``HOT_MAP``, ``OCCUPANCY``, ``IRQ_STATUS.HOT_TOWER`` and ``irq`` as
+       the model gives them, every frame exact
+   * - ``monitor_selfcheck``
+     - self-check mode with three planes disabled committed at a resync
+       under traffic, then the flags of plane 2 forced low for one crossing
+       with candidates, the sticky bit and the counter cleared
+     - no mismatch before the force, then ``SELFCHECK_STATUS`` bit 1,
+       ``SELFCHECK_COUNT`` 1, ``IRQ_STATUS.SELFCHECK`` and ``irq``, the
+       rate counters and every frame as the model gives them
+   * - ``monitor_spy``
+     - six captures: immediate, test pulse and first link error, each from
+       the object links and from the input links (bases 5, 34 and 0), an
+       arming that is disarmed before its test pulse, an arming repeated in
+       mid-capture, a write without byte 0 and a capture across a restart
+     - all 576 ``SPY_DATA`` words of every capture, ``SPY_CTRL``,
+       ``SPY_STATUS``, ``IRQ_STATUS.SPY_DONE`` and ``irq`` as the model
+       gives them
+   * - ``monitor_inject``
+     - all 36 links injected on every crossing (a masked link, a silent link
+       and a CRC error among them), half of the links on test-pulse
+       crossings only, injection enabled and disabled and the selection
+       changed by writes in mid-crossing, refused ``PATTERN`` writes,
+       accepts of injected crossings
+     - every frame exact, so the pattern passes bit-exact through the
+       trigger, refused writes answered with ``pslverr`` and without effect,
+       injected links not counted
+   * - ``monitor_reset``
+     - two resets in mid-traffic with the counters, ``HOT_CTRL``,
+       ``PATTERN``, ``INJECT_SELECT`` and ``SPY_CTRL`` changed, a monitoring
+       read in the first cycle after each reset
+     - every monitoring register at its reset value after the reset, the
+       first access answered, every frame exact
+   * - ``eg_priority``
+     - the fourteen decoy patterns of `Cluster ET priority`_, each at an inner
+       region and at an edge region whose decoy assigns into the halo, with a
+       saturated tower in the winning template and, for decoys in the
+       winning plane, once more in the decoy
+     - every frame exact, so each region takes the cluster ET and saturation
+       flag of its assigning template
+   * - ``readout``
+     - crossings from a library of 512 physics crossings at skews 0 to 8, a
+       crossing-zero every 3,564 crossings, accepts from a geometric
+       distribution with a mean gap of 40 crossings and at least 3 apart, L
+       100 and W from 1 to 3 by commits, ``random`` ready
+     - every event and record equal to the model, none lost, duplicated or
+       extra, ``throttle`` high in under 1% of the slots, every frame exact
+   * - ``readout_full_occupancy``
+     - the same run with every core tower nonzero and ``always`` ready
+       (finding R11)
+     - every event equal to the model and none dropped, every frame exact
+   * - ``readout_orbit``
+     - accepts in the slot of the first crossing-zero and right after it,
+       orbits of 25 and 7 crossings with accepts within L after each reload,
+       L and W at the window edges (s − x of 3, 4, 479, 480 and 481), accepts
+       in the drain of a restart and at the next crossing-zero (finding R7)
+     - every event equal to the model, windows before the start or into
+       drain slots flagged, the crossing numbers of each window slot
+   * - ``readout_links``
+     - a third of the crossings read out (L 6, W 3, accepts 9 apart, with
+       ``always`` ready) and the faults placed in them: CRC errors,
+       crossing-number mismatches, both at once, a link down in mid-frame and
+       back at a crossing-zero, a link masked from the start and unmasked, a
+       link masked by a commit (finding R12)
+     - every record with the statuses of the model and the towers of bad and
+       masked links at 0
+   * - ``readout_resync``
+     - commits of ``READOUT`` while the held stream keeps accepts pending, an
+       accept in the slot of the resync, W 0, a derandomizer filled to 63
+       crossings with a W 3 accept dropped, a W 1 accept fitting exactly and
+       the next dropped
+     - pending windows with their own L and W, later ones with the new, the
+       dropped numbers missing and the dropped flag on the next event sent,
+       ``RO_DROP_COUNT`` 2 and ``IRQ_STATUS.DERAND_OVERFLOW``, ``throttle``
+       low until the accept that fills 48 crossings and high from the next
+       block while the stream is held
+   * - ``readout_reset``
+     - a reset while the stream is stalled after ten beats of the first of
+       four events, an accept with the crossing-zero and an APB access in the
+       first cycle after reset
+     - the first event cut after its ten beats, no beat in or right after the
+       reset, events numbered from 0 again
+
+Every readout test reads ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``,
+``RO_WINDOW_ERROR_COUNT``, ``RO_WATERMARK`` and ``IRQ_STATUS`` at the end.
+``readout`` and ``readout_full_occupancy`` run 10,000 crossings in CI. Their
+length comes from ``READOUT_CROSSINGS`` in the environment of the generator,
+and ``make readout-full`` runs both with 100,000 crossings in
+``build/readout_full`` (or ``TEST_OUT``), with a run time limit of two hours.
+
+The monitoring tests compare every register read that the model pins down.
+The model writes ``x`` for a read that may complete while its register
+changes (see the model description), and the case notes give the number of
+reads checked and left unchecked. The accepts of ``monitor_inject`` read
+injected crossings, but the case has no ``stream`` line yet, so their records
+are not compared.
 
 A failing test stays in the list and is entered in ``dv/known_failures.txt``
 with its reason.
+
+``dv/tb/tests_reduced.list`` names the tests of the reduced build. Their ids
+start with ``top_reduced/``, and each is the case of the model with the same
+name written with ``--geometry reduced``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+     - Acceptance
+   * - ``smoke``
+     - the smoke case at reduced size
+     - every frame exact, latency 54
+   * - ``physics``
+     - 2,000 crossings of the physics generator on the 6 by 6 grid, with random
+       words in the payload words 3 to 8 that carry no tower
+     - 2,000 frames exact, latency 54, run time within the runner's 300 s
+       limit
+   * - ``eg_priority``
+     - the decoy patterns on the one region, where every decoy assigns into
+       the halo
+     - every frame exact
+
+Cluster ET priority
+-------------------
+
+The specification orders the six templates that can assign into a region, and
+the first of them that fires in the winning plane and assigns into the region
+gives the cluster ET and saturation flag. Within one plane at most one of the
+six ever assigns into a region, so the order never has to choose between two
+assigning templates. The model check ``dv/model/tests/check_trigger.py`` shows
+this by enumeration with the model's template function. For each pair of
+positions, every tower of the two inner 2 by 2 blocks is set to E or Q and
+every other tower to Q. Q is the most favourable value there, because the
+template function reads a tower outside the inner block only through its Q
+flag. A second enumeration sets E or Q on every tower of a block of four rows
+and three columns, which holds the inner towers of any two templates whose
+assigned towers could be neighbours. In every pattern the towers that two
+fired templates assign to are at least two rows or two columns apart, and the
+four towers of a region are neighbours.
+
+.. list-table:: Pairs of priority positions that never assign into one region
+   :header-rows: 1
+
+   * - Positions
+     - Second template offset (rows, columns)
+     - Reason
+   * - 1 and 2, 2 and 3, 4 and 5, 5 and 6
+     - (1, 0)
+     - the two templates never fire together
+   * - 1 and 4, 2 and 5, 3 and 6
+     - (0, 1)
+     - the two templates never fire together
+   * - 2 and 4, 3 and 5
+     - (−1, 1)
+     - the two templates never fire together
+   * - 1 and 3, 4 and 6
+     - (2, 0)
+     - both fire only with their assigned towers at least two rows apart
+   * - 1 and 5, 2 and 6
+     - (1, 1)
+     - as above
+   * - 1 and 6
+     - (2, 1)
+     - as above
+   * - 3 and 4
+     - (−2, 1)
+     - as above
+
+The order still decides which templates are passed over. A template of the
+winning plane may fire and assign into the region above or below, or into the
+halo, and a template of a lower plane may fire as well. The directed cases put
+such a decoy beside the assigning template in every combination that the
+template function allows. The same model check finds these combinations by
+enumerating class 0, the class of a lower plane and the class of the winning
+plane on the inner towers of each pair of templates, on the one region of the
+reduced build, whose six templates are all its templates. Positions 2 and 5
+assign into the region whenever they fire, so they are never decoys.
+
+.. list-table:: Decoy patterns
+   :header-rows: 1
+
+   * - Decoy position
+     - Assigns to
+     - Assigning positions
+   * - 1
+     - its B1, in the region above
+     - 3, 5, 6
+   * - 4
+     - its B1, in the region above
+     - 3, 6
+   * - 6
+     - its C1, in the region below
+     - 1, 2
+
+Each combination is used with the decoy in the winning plane and in a lower
+plane, which gives fourteen patterns. In eight of them the decoy comes ahead
+of the assigning template (1 before 3, 5 and 6, and 4 before 6). A design that
+took the first fired template of the winning plane would report a decoy of
+that plane, and one that took the first fired template of any plane would also
+report a lower-plane decoy. In the other six patterns the decoy comes after the
+assigning template (4 after 3, and 6 after 1 and 2), which catches the same
+mistakes made with the order reversed. A design that only permutes the order
+and keeps the assignment and plane conditions gives the same cluster ET in
+every case, because at most one template assigns into a region. The inner sums
+of the decoy and the assigning template differ, and one saturated tower lies in
+exactly one of the two, so a wrong choice shows in the cluster ET and in the
+saturation flag.
+
+The unit testbench ``dv/unit/eg_find`` plays every pattern at an inner region
+and at the core edge, where the decoy assigns into the halo, with the
+saturated tower once in each template (56 crossings in the full build, 28 on
+the one region of the reduced build). It checks with its own template function
+that the decoy fires and assigns outside the region, and compares the region
+with its reference and with the inner sum and flag of the assigning template.
+The top-level test ``eg_priority`` does the same through the chip. There a
+saturated EM layer is always coded to the class of the winning plane, so a
+lower-plane decoy carries no saturated tower.
+
+Every case written by the model has a note that counts, over its crossings,
+the regions with a candidate, the regions with more than one template of the
+winning plane assigning into them and their positions, the regions where a
+template ahead of the assigning one fired in the winning plane and assigned
+elsewhere, and those where one fired in another plane.
 
 Bound checkers and formal properties
 ------------------------------------
@@ -407,9 +736,10 @@ completed as the checkers and proofs are written.
 Running
 -------
 
-``make test`` builds the testbench from ``dv/tb/tb.f``, generates each case
-with ``dv/tb/gen.sh`` and runs it with random initial state, as described in
-the build flow. One test can be run by hand from the repository root:
+``make test`` builds the testbench from ``dv/tb/tb.f`` and from
+``dv/tb/tb_reduced.f``, generates each case with ``dv/tb/gen.sh`` and runs it
+with random initial state, as described in the build flow. One test can be run
+by hand from the repository root:
 
 .. code-block:: none
 
@@ -417,6 +747,9 @@ the build flow. One test can be run by hand from the repository root:
              -f dv/tb/tb.f --top-module tb_l1calo -Mdir build/tb/obj --build-jobs 2
    PYTHONPATH=dv/model python3 -m ilmodel.gen --test smoke --out build/tb/smoke
    build/tb/obj/Vtb_l1calo +verilator+rand+reset+2 +test=smoke +casedir=build/tb/smoke
+
+The reduced build is run the same way with ``-f dv/tb/tb_reduced.f`` and
+``--geometry reduced``.
 
 .. list-table:: Plusargs
    :header-rows: 1
@@ -436,11 +769,24 @@ Limitations
 * Verilator simulates two-state values, so the unknown-bit checks never fire
   there. Random initial state (``+verilator+rand+reset+2``) together with the
   reset-value checks stands in for them.
-* The readout stream is checked only for the stream rules and for silence
-  before the first accept. Its contents are not compared.
-* Interrupt, throttle and monitoring behaviour is checked only through the
-  register reads that a case contains.
-* The testbench drives the full build only.
+* The model predicts events as if none were dropped, except for accepts made
+  while the stream is held from cycle 0 (``ready`` with 0 beats), where the
+  occupancy is the sum of the events held. Only such runs check drops.
+* Records with the lost flag are not produced, because the model stops on
+  accepts less than three slots apart, where the specification allows but
+  does not pin down a lost record.
+* ``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT`` depend on the stream timing and
+  are not read. ``throttle`` is predicted only while the stream is held, and
+  otherwise measured against a limit.
+* The readout cases check the stream contents. The other cases check only the
+  stream rules and silence before the first accept.
+* Interrupt and monitoring behaviour is checked only through the register
+  reads and ``irq`` lines that a case contains.
+* The monitoring cases assume at most seven wait states on a monitoring
+  access (see the model description). The specification gives no upper
+  bound.
+* The reduced build runs only the tests of ``dv/tb/tests_reduced.list``.
+  Readout and monitoring are not exercised there.
 
 Formal proofs
 -------------
@@ -608,14 +954,18 @@ Depth is the number of cycles from the reset cycle on. Bounded tasks use
      - pass
      - 1 min each
      - as above
-   * - readout in order, nothing lost or duplicated
+   * - readout in order, nothing lost or duplicated, dropped flag at every gap
      - ro_buf
-     -
-     -
-     -
-     - not written, the readout unit is not built
-     -
-     -
+     - ``il_ro_buf_harness`` (``ro_order`` ``bmc``, and ``small`` with
+       ``DERAND_EVENTS`` = 1)
+     - abc bmc3
+     - 17 (``bmc``), 18 (``small``)
+     - pass
+     - 2 min, 3 min
+     - ``il_ro_buf_prop``: ``no_event_invented``, ``header_marked``,
+       ``sent_in_accept_order``, ``dropped_flag_at_gap``,
+       ``held_within_capacity``; ``il_ro_buf_chk``: ``header_has_event``,
+       ``header_in_accept_order``, ``drop_flag_marks_gap``
 
 Alignment
 ~~~~~~~~~
@@ -746,13 +1096,190 @@ Not covered
 Running
 ~~~~~~~
 
-``make formal`` runs every ``.sby`` file in ``dv/formal``, the tasks of one
-file in parallel, and writes ``build/formal/<name>.log``. One file or one task
-runs from the repository root with
+``make formal`` runs every task of every ``.sby`` file in ``dv/formal``,
+``JOBS`` tasks at a time, and writes ``build/formal/<name>_<task>.log`` and
+``build/formal/results.tsv``. One file or one task runs from the repository
+root with
 
 .. code-block:: none
 
    bash scripts/formal.sh dv/formal/latency.sby
-   sby -f --prefix build/formal/lnk_rx_align dv/formal/lnk_rx_align.sby link4
+   sby -f -d build/formal/lnk_rx_align_link4 dv/formal/lnk_rx_align.sby link4
 
 A counterexample trace is ``engine_0/trace.vcd`` in the task folder.
+
+Coverage
+--------
+
+``make coverage`` measures how much of the design the tests reach. It builds
+every testbench of ``make test`` again with Verilator line and cover-point
+coverage, runs every test, merges the data and checks it against the targets
+below. Only files under ``rtl/`` are measured. The build steps are described
+in ``doc/build.rst``.
+
+Measures
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - What is counted
+     - Target
+   * - line
+     - a source line of a statement block, as listed in the ``DA`` records of
+       ``build/coverage/coverage.info``. It is hit when any instance
+       executed it in any test.
+     - 90%, for every unit and for the whole design
+   * - branch
+     - every arm of an ``if``, ``case`` or ``?:`` that Verilator instruments
+       (point types ``if``, ``else``, ``elsif``, ``case``, ``cond_then`` and
+       ``cond_else`` in the merged data), summed over instances
+     - 90%, for every unit and for the whole design
+   * - cover point
+     - a ``cover property`` of a module in ``dv/coverage``
+     - every point hit at least once
+
+Lines and branches are counted per source file and grouped by the folder
+under ``rtl/``. ``rtl/il_l1calo.sv`` is reported as ``top`` and
+``rtl/il_pkg.sv`` as ``pkg``. Code that no testbench elaborates, such as a
+generate branch of another geometry or a parameter check, has no coverage
+point and is not counted. Toggle coverage is not collected.
+
+The branch figure is taken from the merged data and not from the ``BRDA``
+records of the info file, because Verilator writes ``BRDA`` records only for
+lines that hold more than one point, so a ``case`` item on its own line is not
+listed there.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one path pattern per
+line with an optional line range and its reason. An exclusion that matches no
+point fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pattern
+     - Reason
+   * - ``rtl/*/il_*_chk.sv``
+     - bound checker modules, whose assertions watch the design and are not
+       part of it
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points mark situations of the test plan that no check counts. They
+are written in ``dv/coverage`` and bound into the units, never placed in the
+RTL. A unit testbench that contains the unit collects its points too. The
+report gives, for each point, its hits and how many of its instances were hit.
+A point whose module is bound to nothing in the tests that ran is reported as
+not built and counts as not hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bound into
+     - Situation
+   * - ``crossing_zero_taken``
+     - ``il_ctl_slot``
+     - a crossing-zero acted on at phase 0
+   * - ``crossing_zero_ignored``
+     - ``il_ctl_slot``
+     - a crossing-zero ignored (not at phase 0, while draining or in the cycle
+       the slot stops)
+   * - ``restart_taken``
+     - ``il_ctl_slot``
+     - a ``CTRL.RESTART`` accepted while the slot runs
+   * - ``restart_drained``
+     - ``il_ctl_slot``
+     - the last draining slot of a restart ends and the slot stops
+   * - ``crossing_number_wrap``
+     - ``il_ctl_slot``
+     - the crossing number passes from 4095 to 0
+   * - ``commit_at_resync``
+     - ``il_ctl_commit``
+     - a commit at a resync without deferral
+   * - ``commit_deferred``
+     - ``il_ctl_commit``
+     - a commit request at a resync deferred because the last commit is too
+       close
+   * - ``deferred_commit_taken``
+     - ``il_ctl_commit``
+     - a deferred commit taken at a later slot start
+   * - ``commit_while_stopped``
+     - ``il_ctl_commit``
+     - a commit while the slot is stopped
+   * - ``link_acquire_failed``
+     - ``il_lnk_rx_link``
+     - the first frame after a crossing-zero fails its CRC or crossing number,
+       so the link stays down
+   * - ``link_dropped``
+     - ``il_lnk_rx_link``
+     - an aligned link sees a broken frame while the slot runs
+   * - ``link_realigned``
+     - ``il_lnk_rx_link``
+     - a link that was aligned before aligns again at a crossing-zero
+   * - ``link_crc_error``
+     - ``il_lnk_rx_link``
+     - an aligned link receives a frame with a CRC error
+   * - ``link_crossing_mismatch``
+     - ``il_lnk_rx_link``
+     - an aligned link receives a frame with the wrong crossing number
+   * - ``readout_accept``
+     - ``il_ro_buf_accept``
+     - an accept sampled
+   * - ``derandomizer_drop``
+     - ``il_ro_buf_accept``
+     - an accept dropped because its event does not fit in the derandomizer
+   * - ``window_error_event``
+     - ``il_ro_buf_accept``
+     - an event kept with a window error
+   * - ``throttle_raised``
+     - ``il_ro_buf_accept``
+     - ``throttle`` high
+   * - ``record_lost``
+     - ``il_ro_buf_zs``
+     - a record issued with the lost flag
+   * - ``stream_stall``
+     - ``il_ro_buf_zs``
+     - ``m_axis_tvalid`` high with ``m_axis_tready`` low
+   * - ``stream_event_end``
+     - ``il_ro_buf_zs``
+     - the last beat of an event transferred
+   * - ``stream_beat_from_queue``
+     - ``il_ro_buf_zs``
+     - a beat sent from the output queue after a stall
+   * - ``link_error_released``
+     - ``il_mon``
+     - a crossing released with a link in CRC error or crossing mismatch
+   * - ``selfcheck_mismatch``
+     - ``il_mon``
+     - a self-check crossing with a plane that differs from plane 1
+   * - ``hot_tower_update``
+     - ``il_mon``
+     - a map update that makes a tower hot that was not hot before
+   * - ``spy_capture_done``
+     - ``il_mon``
+     - the spy buffer completes a capture
+   * - ``injected_crossing``
+     - ``il_mon``
+     - a crossing with pattern injection
+   * - ``pattern_write_refused``
+     - ``il_mon``
+     - a ``PATTERN`` write refused with ``pslverr``
+   * - ``apb_wait_state``
+     - ``il_l1calo``
+     - an APB access phase without ``pready``
+   * - ``apb_error``
+     - ``il_l1calo``
+     - an access answered with ``pslverr``
+   * - ``irq_raised``
+     - ``il_l1calo``
+     - ``irq`` high
+
+Verilator does not check the sequence operators ``or``, ``within`` and
+``[->N]``, so every point is a single expression, with a state register in the
+cover module where a history is needed (``link_realigned``).

@@ -6,6 +6,7 @@ import concurrent.futures
 import fnmatch
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -17,8 +18,15 @@ ROOT = Path(__file__).absolute().parent.parent
 OUT = Path(os.environ.get("TEST_OUT", ROOT / "build" / "test")).resolve()
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 TOP_DIR = ROOT / "dv" / "tb"
-TOP_LIST = TOP_DIR / "tests.list"
 NAME = re.compile(r"^[A-Za-z0-9_]+$")
+
+# the top-level testbench and its builds: id prefix, bench name, command file, test list and the
+# options that make the model write cases for that build
+TOP_BUILDS = (
+    ("top", "tb_l1calo", "tb.f", "tests.list", []),
+    ("top_reduced", "tb_l1calo_reduced", "tb_reduced.f", "tests_reduced.list",
+     ["--geometry", "reduced"]),
+)
 
 VERILATOR_FLAGS = [
     "--binary",
@@ -33,6 +41,8 @@ VERILATOR_FLAGS = [
     "--output-split-cfuncs", "400",
     "-CFLAGS", "-O1",
 ]
+# set by --verilator-flags, for example the coverage build
+EXTRA_FLAGS = []
 
 
 @dataclass
@@ -43,6 +53,7 @@ class Bench:
     generator: Path
     build_dir: Path
     error: str = ""
+    generator_options: list = field(default_factory=list)
 
 
 @dataclass
@@ -77,25 +88,30 @@ def discover():
         plan.benches[bench.name] = bench
         plan.tests.append(Test(f"unit/{name}{variant}", bench, [], OUT / "unit" / f"{name}{variant}"))
 
-    if not TOP_LIST.is_file():
-        plan.notes.append(f"no top-level tests: {TOP_LIST.relative_to(ROOT)} does not exist")
-        return plan
-    names = []
-    for number, line in enumerate(TOP_LIST.read_text().splitlines(), 1):
-        text = line.split("#", 1)[0].strip()
-        if not text:
+    for prefix, bench_name, command_file, list_name, options in TOP_BUILDS:
+        test_list = TOP_DIR / list_name
+        if not test_list.is_file():
+            plan.notes.append(f"no {prefix} tests: {test_list.relative_to(ROOT)} does not exist")
             continue
-        if not NAME.match(text):
-            raise SystemExit(f"error: {TOP_LIST.relative_to(ROOT)}:{number}: bad test name '{line}'")
-        if text in names:
-            raise SystemExit(f"error: {TOP_LIST.relative_to(ROOT)}:{number}: '{text}' listed twice")
-        names.append(text)
-    if names:
-        bench = Bench("tb_l1calo", "tb_l1calo", TOP_DIR / "tb.f", TOP_DIR / "gen.sh",
-                      OUT / "bin" / "tb_l1calo")
-        plan.benches[bench.name] = bench
-        for name in names:
-            plan.tests.append(Test(f"top/{name}", bench, [f"+test={name}"], OUT / "top" / name))
+        names = []
+        for number, line in enumerate(test_list.read_text().splitlines(), 1):
+            text = line.split("#", 1)[0].strip()
+            if not text:
+                continue
+            if not NAME.match(text):
+                raise SystemExit(f"error: {test_list.relative_to(ROOT)}:{number}: "
+                                 f"bad test name '{line}'")
+            if text in names:
+                raise SystemExit(f"error: {test_list.relative_to(ROOT)}:{number}: "
+                                 f"'{text}' listed twice")
+            names.append(text)
+        if names:
+            bench = Bench(bench_name, "tb_l1calo", TOP_DIR / command_file, TOP_DIR / "gen.sh",
+                          OUT / "bin" / bench_name, generator_options=list(options))
+            plan.benches[bench.name] = bench
+            for name in names:
+                plan.tests.append(Test(f"{prefix}/{name}", bench, [f"+test={name}"],
+                                       OUT / prefix / name))
     return plan
 
 
@@ -156,7 +172,7 @@ def build(bench, jobs, timeout):
     bench.build_dir.mkdir(parents=True, exist_ok=True)
     binary = bench.build_dir / "obj" / f"V{bench.top}"
     binary.unlink(missing_ok=True)
-    command = ["verilator", *VERILATOR_FLAGS,
+    command = ["verilator", *VERILATOR_FLAGS, *EXTRA_FLAGS,
                "-f", str(bench.command_file.relative_to(ROOT)),
                "--top-module", bench.top,
                "--Mdir", str(bench.build_dir / "obj"),
@@ -202,7 +218,8 @@ def run(test, seed, timeout):
         case_dir.mkdir()
         env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
         name = test.ident.split("/", 1)[1]
-        code, _ = run_logged(["bash", str(bench.generator.relative_to(ROOT)), name, str(case_dir)],
+        code, _ = run_logged(["bash", str(bench.generator.relative_to(ROOT)), name, str(case_dir),
+                              *bench.generator_options],
                              test.run_dir / "gen.log", ROOT, timeout, env)
         if code != 0:
             test.status = "FAIL"
@@ -229,7 +246,10 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--build-timeout", type=int, default=900)
     parser.add_argument("--run-timeout", type=int, default=300)
+    parser.add_argument("--verilator-flags", default="",
+                        help="extra Verilator options and files, read before the command file")
     args = parser.parse_args()
+    EXTRA_FLAGS.extend(shlex.split(args.verilator_flags))
     if args.seed == 0:
         raise SystemExit("error: seed 0 asks Verilator for a random seed, give a fixed one")
 

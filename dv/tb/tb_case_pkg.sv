@@ -63,7 +63,38 @@ package tb_case_pkg;
     int                      line;
   } access_t;
 
+  typedef struct packed {
+    int block;
+    int phase;
+    int plane;
+    int cycles;
+    int line;
+  } flag_force_t;
+
+  typedef struct packed {
+    int   block;
+    int   phase;
+    logic value;
+    int   line;
+  } irq_check_t;
+
   typedef logic [OBJ_WORDS-1:0][WORD_W-1:0] obj_frame_t;
+
+  localparam int unsigned LIBRARY_LAST = 1_000_000;
+  localparam int unsigned EVENT_BEATS_MAX = 1_000;
+  localparam logic [7:0] EVENT_MARK = 8'hEB;
+  localparam int unsigned RECORD_FIXED_BEATS = 7;
+
+  typedef logic [AXIS_W-1:0] beat_t;
+
+  // one expected event of the readout stream, cut short by a reset when partial
+  class tb_event;
+    int    reset;
+    bit    partial;
+    beat_t beats   [$];
+    int    records;
+    int    line;
+  endclass
 
   // crc-16/ccitt-false, byte table
   class tb_crc;
@@ -111,11 +142,33 @@ package tb_case_pkg;
     frame_t                       frames            [ $];
     junk_t                        junks             [ $];
     access_t                      accesses          [ $];
+    flag_force_t                  flag_forces       [ $];
+    irq_check_t                   irq_checks        [ $];
     obj_frame_t                   expected          [];
     bit                           present           [];
     int                           expected_line     [];
     int                           expected_frames;
     string                        notes             [ $];
+    int unsigned                  link_count = LINKS;
+
+    // readout stream and crossing library
+    tb_event                      events            [ $];
+    int                           stream_events     = -1;
+    string                        ready_pattern;
+    int                           ready_block;
+    int                           ready_beats;
+    int                           throttle_percent  = -1;
+    int                           throttle_first    [ $];
+    int                           throttle_last     [ $];
+    bit                           throttle_value    [ $];
+    logic [PAYLOAD_WORDS-1:0][WORD_W-1:0] library_payload [int];
+    logic [CRC_W-1:0]             library_crc       [int];
+    bit                           library_defined   [int];
+    int                           skew              [LINKS];
+    bit                           skew_given;
+    int                           block_use         [int];
+    logic [BCID_W-1:0]            block_use_bcid    [int];
+    int                           block_use_line    [int];
 
     longint unsigned              fixed_cycles;
     int                           blocking_accesses;
@@ -317,7 +370,7 @@ package tb_case_pkg;
           logic [CRC_W-1:0] crc_xor;
           if (!in_block(tokens) || !arity(tokens, 14, 14)) return;
           frame = '0;
-          if (!decimal_field(tokens[1], 0, int'(LINKS - 1), "link", frame.link)) return;
+          if (!decimal_field(tokens[1], 0, int'(link_count) - 1, "link", frame.link)) return;
           if (!decimal_field(tokens[2], 0, int'(FRAME_START_LAST), "start", frame.start)) return;
           if (!hex_field(tokens[3], BCID_W, "bcid", value)) return;
           bcid = value[BCID_W-1:0];
@@ -341,7 +394,7 @@ package tb_case_pkg;
           int word;
           int target = -1;
           if (!in_block(tokens) || !arity(tokens, 3, 3)) return;
-          if (!decimal_field(tokens[1], 0, int'(LINKS - 1), "link", link)) return;
+          if (!decimal_field(tokens[1], 0, int'(link_count) - 1, "link", link)) return;
           if (!decimal_field(tokens[2], 0, int'(FRAME_WORDS - 1), "word", word)) return;
           for (
               int index = frames.size() - 1; index >= blocks[open_block].first_frame; index--
@@ -363,7 +416,7 @@ package tb_case_pkg;
           int sof;
           if (!in_block(tokens) || !arity(tokens, 5, 5)) return;
           junk = '0;
-          if (!decimal_field(tokens[1], 0, int'(LINKS - 1), "link", junk.link)) return;
+          if (!decimal_field(tokens[1], 0, int'(link_count) - 1, "link", junk.link)) return;
           if (!decimal_field(tokens[2], 0, int'(PHASES - 1), "phase", junk.phase)) return;
           if (!decimal_field(tokens[3], 0, 1, "sof", sof)) return;
           if (!hex_field(tokens[4], WORD_W, "word", value)) return;
@@ -392,6 +445,31 @@ package tb_case_pkg;
           blocks[open_block].accesses++;
         end
 
+        "force_flags": begin
+          flag_force_t flag_force;
+          if (!in_block(tokens) || !arity(tokens, 4, 4)) return;
+          flag_force = '0;
+          flag_force.block = open_block;
+          if (!decimal_field(tokens[1], 0, int'(PHASES - 1), "phase", flag_force.phase)) return;
+          if (!decimal_field(tokens[2], 2, int'(FULL_PLANES), "plane", flag_force.plane)) return;
+          if (!decimal_field(tokens[3], 1, 1000, "cycle count", flag_force.cycles)) return;
+          flag_force.line = line_number;
+          flag_forces.push_back(flag_force);
+        end
+
+        "irq": begin
+          irq_check_t check;
+          int level;
+          if (!in_block(tokens) || !arity(tokens, 3, 3)) return;
+          check = '0;
+          check.block = open_block;
+          if (!decimal_field(tokens[1], 0, int'(PHASES - 1), "phase", check.phase)) return;
+          if (!decimal_field(tokens[2], 0, 1, "irq value", level)) return;
+          check.value = level[0];
+          check.line  = line_number;
+          irq_checks.push_back(check);
+        end
+
         "write", "read": begin
           access_t access;
           if (!cycle_command(tokens)) return;
@@ -403,6 +481,8 @@ package tb_case_pkg;
           accesses.push_back(access);
           blocking_accesses++;
         end
+
+        "skew", "lib", "use": library_line(tokens);
 
         default: error("unknown command");
       endcase
@@ -453,6 +533,7 @@ package tb_case_pkg;
         notes.push_back(text);
         return;
       end
+      if (stream_line(tokens)) return;
       if (tokens[0] != "obj") begin
         error("unknown command");
         return;
@@ -487,6 +568,169 @@ package tb_case_pkg;
       present[block] = 1'b1;
       expected_line[block] = line_number;
       expected_frames++;
+    endfunction
+
+    // skew and lib lines come before the first slot, a use line belongs to a block
+    function void library_line(string tokens[$]);
+      logic [63:0] value;
+      int number;
+
+      if (tokens[0] == "use") begin
+        if (!in_block(tokens) || !arity(tokens, 3, 3)) return;
+        if (!decimal_field(tokens[1], 0, int'(LIBRARY_LAST), "library crossing", number)) return;
+        if (!hex_field(tokens[2], BCID_W, "bcid", value)) return;
+        if (!library_defined.exists(number)) begin
+          error($sformatf("library crossing %0d is not defined", number));
+          return;
+        end
+        if (!skew_given) begin
+          error("use without a skew line");
+          return;
+        end
+        if (block_use.exists(open_block)) begin
+          error("second use in one block");
+          return;
+        end
+        block_use[open_block] = number;
+        block_use_bcid[open_block] = value[BCID_W-1:0];
+        block_use_line[open_block] = line_number;
+        return;
+      end
+
+      if (blocks.size() != 0) begin
+        error($sformatf("'%s' after the first slot", tokens[0]));
+        return;
+      end
+      if (tokens[0] == "skew") begin
+        if (!arity(tokens, 1 + LINKS, 1 + LINKS)) return;
+        for (int link = 0; link < LINKS; link++) begin
+          if (!decimal_field(tokens[1+link], 0, int'(PHASES - 1), "skew", skew[link])) return;
+        end
+        skew_given = 1'b1;
+      end else begin
+        int link;
+        logic [PAYLOAD_WORDS-1:0][WORD_W-1:0] payload;
+        if (!arity(tokens, 3 + PAYLOAD_WORDS, 3 + PAYLOAD_WORDS)) return;
+        if (!decimal_field(tokens[1], 0, int'(LIBRARY_LAST), "library crossing", number)) return;
+        if (!decimal_field(tokens[2], 0, int'(LINKS - 1), "link", link)) return;
+        for (int word = 0; word < PAYLOAD_WORDS; word++) begin
+          if (!hex_field(tokens[3+word], WORD_W, "payload word", value)) return;
+          payload[word] = value[WORD_W-1:0];
+        end
+        if (library_payload.exists(number * LINKS + link)) begin
+          error($sformatf("link %0d of library crossing %0d defined twice", link, number));
+          return;
+        end
+        library_payload[number*LINKS+link] = payload;
+        library_crc[number*LINKS+link] = crc.payload(payload);
+        library_defined[number] = 1'b1;
+      end
+    endfunction
+
+    // frames of the library crossing a block uses, at the skews of the skew line
+    function void library_frames(int block, ref frame_t used[$]);
+      used.delete();
+      if (!block_use.exists(block)) return;
+      for (int link = 0; link < LINKS; link++) begin
+        int key = block_use[block] * LINKS + link;
+        frame_t frame;
+        if (!library_payload.exists(key)) continue;
+        frame = '0;
+        frame.link = link;
+        frame.start = skew[link];
+        frame.payload = library_payload[key];
+        frame.header = {block_use_bcid[block], HDR_STATUS_W'(0), library_crc[key]};
+        frame.line = block_use_line[block];
+        used.push_back(frame);
+      end
+    endfunction
+
+    // expect.txt lines of the readout stream, 1 when the keyword is one of them
+    function bit stream_line(string tokens[$]);
+      logic [63:0] value;
+
+      case (tokens[0])
+        "ready": begin
+          if (!arity(tokens, 4, 4)) return 1;
+          if (tokens[1] != "always" && tokens[1] != "random" && tokens[1] != "stall") begin
+            error($sformatf("bad ready pattern '%s'", tokens[1]));
+            return 1;
+          end
+          if (ready_pattern != "") begin
+            error("second ready line");
+            return 1;
+          end
+          ready_pattern = tokens[1];
+          void'(decimal_field(tokens[2], 0, blocks.size(), "block", ready_block));
+          void'(decimal_field(tokens[3], 0, 1_000_000_000, "beat count", ready_beats));
+        end
+
+        "stream": begin
+          if (!arity(tokens, 2, 2)) return 1;
+          if (stream_events >= 0) begin
+            error("second stream line");
+            return 1;
+          end
+          void'(decimal_field(tokens[1], 0, 100_000_000, "event count", stream_events));
+        end
+
+        "throttle": begin
+          if (!arity(tokens, 2, 2)) return 1;
+          void'(decimal_field(tokens[1], 0, 100, "throttle percentage", throttle_percent));
+        end
+
+        "throttle_at": begin
+          int first;
+          int last;
+          int level;
+          if (!arity(tokens, 4, 4)) return 1;
+          if (!decimal_field(tokens[1], 0, blocks.size() - 1, "block", first)) return 1;
+          if (!decimal_field(tokens[2], first, blocks.size() - 1, "block", last)) return 1;
+          if (!decimal_field(tokens[3], 0, 1, "throttle value", level)) return 1;
+          throttle_first.push_back(first);
+          throttle_last.push_back(last);
+          throttle_value.push_back(level[0]);
+        end
+
+        "event", "partial": begin
+          tb_event entry = new();
+          int position = 1;
+          if (!arity(tokens, 3, 2 + int'(EVENT_BEATS_MAX))) return 1;
+          entry.partial = tokens[0] == "partial";
+          entry.line = line_number;
+          if (!decimal_field(tokens[1], 0, 1_000_000, "reset count", entry.reset)) return 1;
+          for (int index = 2; index < tokens.size(); index++) begin
+            if (!hex_field(tokens[index], AXIS_W, "beat", value)) return 1;
+            entry.beats.push_back(value);
+          end
+          if (entry.beats[0][AXIS_W-1-:8] != EVENT_MARK) begin
+            error("first beat is not an event header");
+            return 1;
+          end
+          if (events.size() != 0 && events[events.size()-1].reset > entry.reset) begin
+            error("reset count lower than on the line before");
+            return 1;
+          end
+          while (position < entry.beats.size()) begin
+            entry.records++;
+            position += int'(RECORD_FIXED_BEATS) + (int'(entry.beats[position][8:0]) + 3) / 4;
+          end
+          events.push_back(entry);
+        end
+
+        default: return 0;
+      endcase
+      return 1;
+    endfunction
+
+    function void check_stream();
+      line_text = "";
+      if (stream_events < 0 && events.size() != 0) begin
+        error("event lines without a stream line");
+      end else if (stream_events >= 0 && events.size() != stream_events) begin
+        error($sformatf("stream line names %0d events, %0d event lines follow", stream_events,
+                        events.size()));
+      end
     endfunction
 
     function bit read_file(string path, bit is_stim);
@@ -536,6 +780,7 @@ package tb_case_pkg;
       present = new[blocks.size()];
       expected_line = new[blocks.size()];
       void'(read_file({directory, "/expect.txt"}, 1'b0));
+      check_stream();
       return errors == 0;
     endfunction
   endclass

@@ -287,6 +287,7 @@ package tb_env_pkg;
   class tb_axis_sink;
     virtual tb_l1calo_if vif;
     tb_log log;
+    tb_case stim;
     string pattern;
     int unsigned random_state = 32'h2545_F491;
     bit accept_seen;
@@ -296,10 +297,33 @@ package tb_env_pkg;
     int beats;
     int events;
 
-    function new(virtual tb_l1calo_if vif, tb_log log, string pattern);
+    // before the ready line's block, ready only until its beat count has been taken
+    bit free;
+
+    // stream contents against the expected events, in order
+    bit compare;
+    beat_t current[$];
+    int reset_count;
+    int next_event;
+    int seen;
+    int exact;
+    int missing;
+    int extra;
+    int cut_events;
+    int records;
+
+    // throttle at phase 0 of every slot block
+    int throttle_slots;
+    int throttle_high;
+    int throttle_checked;
+
+    function new(virtual tb_l1calo_if vif, tb_log log, tb_case stim, string pattern);
       this.vif = vif;
       this.log = log;
+      this.stim = stim;
       this.pattern = pattern;
+      free = stim.ready_pattern == "";
+      compare = stim.stream_events >= 0;
     endfunction
 
     function bit next_ready(longint unsigned cycle);
@@ -317,11 +341,34 @@ package tb_env_pkg;
     endfunction
 
     function void drive(longint unsigned cycle);
-      vif.m_axis_tready = next_ready(cycle);
+      bit ready = next_ready(cycle);
+      vif.m_axis_tready = free ? ready : beats < stim.ready_beats;
+    endfunction
+
+    function void start_block(int block);
+      if (block >= stim.ready_block) free = 1'b1;
+    endfunction
+
+    function void sample_throttle(longint unsigned cycle, int block);
+      throttle_slots++;
+      if (vif.throttle === 1'b1) throttle_high++;
+      foreach (stim.throttle_first[index]) begin
+        if (block >= stim.throttle_first[index] && block <= stim.throttle_last[index]) begin
+          throttle_checked++;
+          if (vif.throttle !== stim.throttle_value[index]) begin
+            log.error("throttle", $sformatf(
+                      "cycle %0d: block %0d throttle expected %0d seen %0d",
+                      cycle,
+                      block,
+                      stim.throttle_value[index],
+                      vif.throttle
+                      ));
+          end
+        end
+      end
     endfunction
 
     function void reset();
-      accept_seen = 1'b0;
       holding = 1'b0;
     endfunction
 
@@ -338,10 +385,129 @@ package tb_env_pkg;
       if (valid === 1'b1 && vif.m_axis_tready) begin
         beats++;
         if (vif.m_axis_tlast === 1'b1) events++;
+        if (compare) begin
+          current.push_back(vif.m_axis_tdata);
+          if (vif.m_axis_tlast === 1'b1) finish_event(cycle, 1'b0);
+        end
       end
       holding   = valid === 1'b1 && !vif.m_axis_tready;
       held_data = vif.m_axis_tdata;
       held_last = vif.m_axis_tlast;
+    endfunction
+
+    function void lost(int index);
+      tb_event wanted = stim.events[index];
+      missing++;
+      log.error("stream", $sformatf(
+                "event %0d of expect.txt:%0d never seen", wanted.beats[0][23:0], wanted.line));
+    endfunction
+
+    // the seen event is matched by its number among the expected events of this reset
+    function void finish_event(longint unsigned cycle, bit by_reset);
+      beat_t header = current[0];
+      int found = -1;
+      seen++;
+      if (header[AXIS_W-1-:8] == EVENT_MARK) begin
+        for (
+            int index = next_event;
+            index < stim.events.size() && stim.events[index].reset == reset_count;
+            index++
+        ) begin
+          if (stim.events[index].beats[0][23:0] == header[23:0]) begin
+            found = index;
+            break;
+          end
+        end
+      end
+      if (found < 0) begin
+        extra++;
+        log.error("stream", $sformatf(
+                  "cycle %0d: event of %0d beats with header %h is not expected next",
+                  cycle,
+                  current.size(),
+                  header
+                  ));
+      end else begin
+        while (next_event < found) begin
+          lost(next_event);
+          next_event++;
+        end
+        if (by_reset) cut_events++;
+        if (same_event(cycle, stim.events[found], by_reset)) begin
+          exact++;
+          if (!by_reset) records += stim.events[found].records;
+        end
+        next_event = found + 1;
+      end
+      current.delete();
+    endfunction
+
+    function bit same_event(longint unsigned cycle, tb_event wanted, bit by_reset);
+      int number = int'(wanted.beats[0][23:0]);
+      for (int index = 0; index < current.size() && index < wanted.beats.size(); index++) begin
+        if (current[index] !== wanted.beats[index]) begin
+          log.error("stream", $sformatf(
+                    "cycle %0d: event %0d (expect.txt:%0d) beat %0d expected %h seen %h",
+                    cycle,
+                    number,
+                    wanted.line,
+                    index,
+                    wanted.beats[index],
+                    current[index]
+                    ));
+          return 0;
+        end
+      end
+      if (current.size() != wanted.beats.size()) begin
+        log.error("stream", $sformatf(
+                  "cycle %0d: event %0d (expect.txt:%0d) has %0d beats, expected %0d%s",
+                  cycle,
+                  number,
+                  wanted.line,
+                  current.size(),
+                  wanted.beats.size(),
+                  by_reset ? " before the reset" : ""
+                  ));
+        return 0;
+      end
+      if (wanted.partial != by_reset) begin
+        log.error("stream", $sformatf(
+                  "cycle %0d: event %0d (expect.txt:%0d) %s",
+                  cycle,
+                  number,
+                  wanted.line,
+                  by_reset ? "cut by the reset" : "complete where the reset should cut it"
+                  ));
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    // a reset ends the event in progress and every event expected before it, and an accept
+    // in the first cycle after it counts for the stream rules
+    function void cut(longint unsigned cycle);
+      accept_seen = 1'b0;
+      if (compare) begin
+        if (current.size() != 0) finish_event(cycle, 1'b1);
+        while (next_event < stim.events.size() && stim.events[next_event].reset <= reset_count)
+        begin
+          lost(next_event);
+          next_event++;
+        end
+      end
+      reset_count++;
+    endfunction
+
+    function void finish();
+      if (!compare) return;
+      if (current.size() != 0) begin
+        log.error("stream", $sformatf(
+                  "%0d beats left over after the last m_axis_tlast", current.size()));
+      end
+      while (next_event < stim.events.size()) begin
+        lost(next_event);
+        next_event++;
+      end
     endfunction
   endclass
 
@@ -752,6 +918,19 @@ package tb_env_pkg;
     bit reset_seen;
     bit slot_may_run;
 
+    // region flags forced low by force_flags, plane p in bit p - 1
+    logic [FULL_PLANES-1:0] flag_force = '0;
+    longint unsigned force_from[FULL_PLANES];
+    longint unsigned force_to[FULL_PLANES];
+    int next_force;
+    int forces_applied;
+
+    // irq lines
+    int next_irq_check;
+    longint unsigned irq_due[$];
+    irq_check_t irq_wanted[$];
+    int irq_checked;
+
     function new(virtual tb_l1calo_if vif);
       this.vif = vif;
       log = new();
@@ -779,9 +958,10 @@ package tb_env_pkg;
         return 0;
       end
       loaded = stim.load(case_dir);
+      if (stim.ready_pattern != "" && !$test$plusargs("ready=")) pattern = stim.ready_pattern;
       links = new(vif, log);
       apb = new(vif, log);
-      sink = new(vif, log, pattern);
+      sink = new(vif, log, stim, pattern);
       foreach (monitors[link]) monitors[link] = new(vif, log, stim.crc, link);
       board = new(stim, log);
       ports = new(vif, log);
@@ -812,6 +992,26 @@ package tb_env_pkg;
         access_t access = stim.accesses[current.first_access+index];
         apb.push(access, cycle + longint'(access.phase));
       end
+      while (next_force < stim.flag_forces.size() && stim.flag_forces[next_force].block == block)
+      begin
+        flag_force_t entry = stim.flag_forces[next_force];
+        force_from[entry.plane-1] = cycle + longint'(entry.phase);
+        force_to[entry.plane-1] = force_from[entry.plane-1] + longint'(entry.cycles);
+        forces_applied++;
+        next_force++;
+      end
+      while (next_irq_check < stim.irq_checks.size()
+             && stim.irq_checks[next_irq_check].block == block) begin
+        irq_due.push_back(cycle + longint'(stim.irq_checks[next_irq_check].phase));
+        irq_wanted.push_back(stim.irq_checks[next_irq_check]);
+        next_irq_check++;
+      end
+      begin
+        frame_t used[$];
+        stim.library_frames(block, used);
+        foreach (used[index]) links.put_frame(used[index], cycle + longint'(used[index].start));
+      end
+      sink.start_block(block);
       board.register(block, cycle, crossing_known, crossing);
     endfunction
 
@@ -858,6 +1058,9 @@ package tb_env_pkg;
       if (!reset_now && fast[FC_ACCEPT]) sink.accept_seen = 1'b1;
       if (reset_now) slot_may_run = 1'b0;
       else if (fast[FC_CROSSING_ZERO]) slot_may_run = 1'b1;
+      for (int plane = 1; plane < FULL_PLANES; plane++) begin
+        flag_force[plane] = cycle >= force_from[plane] && cycle < force_to[plane];
+      end
       board.mark(cycle, slot_may_run && kind != CMD_SLOT);
     endfunction
 
@@ -876,7 +1079,24 @@ package tb_env_pkg;
         foreach (monitors[link]) monitors[link].restart();
       end
       if (running) sink.observe(cycle);
+      if (reset_now && !reset_sampled) sink.cut(cycle);
+      if (running && !reset_now && kind == CMD_SLOT && cycle == block_start)
+        sink.sample_throttle(cycle, block);
       apb.observe(cycle, reset_now);
+      while (irq_due.size() != 0 && irq_due[0] <= cycle) begin
+        irq_check_t check = irq_wanted.pop_front();
+        void'(irq_due.pop_front());
+        irq_checked++;
+        if (vif.irq !== check.value) begin
+          log.error("irq", $sformatf(
+                    "stim.txt:%0d: cycle %0d irq expected %0d seen %0d",
+                    check.line,
+                    cycle,
+                    check.value,
+                    vif.irq
+                    ));
+        end
+      end
 
       if (reset_sampled) reset_seen = 1'b1;
       reset_sampled = reset_now;
@@ -992,14 +1212,55 @@ package tb_env_pkg;
       section("apb idle", log.total("apb idle"), $sformatf("%0d errors", log.total("apb idle")),
               "apb idle");
       section("axis", log.total("axis"), $sformatf(
-              "ready %s, %0d beats, %0d events, %0d errors (contents not checked)",
+              "ready %s, %0d beats, %0d events, %0d errors%s",
               sink.pattern,
               sink.beats,
               sink.events,
               log.total(
                   "axis"
-              )
+              ),
+              sink.compare ? string'("") : string'(
+              " (contents not checked, the case has no stream line)")
               ), "axis");
+      sink.finish();
+      if (sink.compare) begin
+        section("events checked", log.total("stream"), $sformatf(
+                "%0d exact of %0d expected, %0d seen, %0d missing, %0d extra, %0d cut by reset, %0d records",
+                sink.exact,
+                stim.events.size(),
+                sink.seen,
+                sink.missing,
+                sink.extra,
+                sink.cut_events,
+                sink.records
+                ), "stream");
+      end
+      begin
+        real fraction = sink.throttle_slots == 0 ? 0.0 :
+            100.0 * real'(sink.throttle_high) / real'(sink.throttle_slots);
+        if (stim.throttle_percent >= 0 && fraction >= real'(stim.throttle_percent)) begin
+          log.error("throttle", $sformatf(
+                    "throttle high in %0.3f%% of slots, limit %0d%%", fraction,
+                    stim.throttle_percent));
+        end
+        section("throttle", log.total("throttle"), $sformatf(
+                "high at phase 0 in %0d of %0d slot blocks (%0.3f%%)%s, %0d blocks checked",
+                sink.throttle_high,
+                sink.throttle_slots,
+                fraction,
+                stim.throttle_percent >= 0 ? $sformatf(
+                ", limit below %0d%%", stim.throttle_percent) : "",
+                sink.throttle_checked
+                ), "throttle");
+      end
+      section("irq", log.total("irq"), $sformatf(
+              "%0d checks, %0d errors, %0d region flag forces",
+              irq_checked,
+              log.total(
+                  "irq"
+              ),
+              forces_applied
+              ), "irq");
       section("reset values", log.total("reset"), $sformatf("%0d errors", log.total("reset")),
               "reset");
       section("unknown bits", log.total("unknown"), $sformatf("%0d errors", log.total("unknown")),

@@ -3,11 +3,23 @@ from pathlib import Path
 import numpy as np
 
 from . import geometry as geo
+from . import physics
 from . import regs
 from .chip import Model, ModelError
 from .stim import Apb, Frame, Stimulus
 
-ALL_LINKS = tuple(range(geo.LINKS))
+
+class _AllLinks:
+    """Every link of the build in use, as a sequence."""
+
+    def __iter__(self):
+        return iter(range(geo.LINKS))
+
+    def __len__(self):
+        return geo.LINKS
+
+
+ALL_LINKS = _AllLinks()
 
 
 class Case:
@@ -38,7 +50,7 @@ class Case:
         self.stim.write(regs.CTRL, regs.CTRL_COMMIT_REQUEST)
         self.stim.read(regs.CTRL, 0, 0)
         for address, value in settings.items():
-            self.stim.read(address, value & regs.SHADOW[address][0], 0)
+            self.stim.read(address, regs.readback(address, value), 0)
         self.stim.idle(4)
 
     # slots
@@ -56,7 +68,12 @@ class Case:
         return self.stim.slot(fc, comment)
 
     def frames(self, slot, raw, links=ALL_LINKS, bcid=None):
-        words = geo.pack_links(raw).tolist()
+        words = geo.pack_links(raw)
+        if not geo.WORD_USED.all():
+            # words past the last column are framed and ignored, so they carry noise
+            noise = self.rng.integers(0, 1 << 32, words.shape, dtype=np.uint32)
+            words = np.where(geo.WORD_USED, words, noise)
+        words = words.tolist()
         status = self.rng.integers(0, 16, geo.LINKS).tolist()
         bcid = self.bcid if bcid is None else bcid
         for link in links:
@@ -115,8 +132,11 @@ class Case:
         if self.model is None:
             self.run()
         header = [f"# test {self.name}, seed {self.seed}, written by ilmodel.gen"]
+        if geo.CURRENT is not geo.FULL:
+            header = [f"{header[0]} for the {geo.CURRENT.name} build"]
         (folder / "stim.txt").write_text("\n".join(header) + "\n" + self.stim.render())
         lines = header + [f"note {self.name}: {len(self.model.crossings)} crossings"]
         lines += [f"note {text}" for text in self.notes]
+        lines.append(f"note {physics.priority_summary(self.model.crossings)}")
         lines += self.model.obj_lines()
         (folder / "expect.txt").write_text("\n".join(lines) + "\n")

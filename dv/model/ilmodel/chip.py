@@ -3,6 +3,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from . import geometry as geo
+from . import monitor
 from . import physics
 from . import regs
 from .crc import crc16_rows
@@ -37,6 +38,9 @@ class Crossing:
     raw: np.ndarray = None
     physics: "physics.Physics" = None
     words: list = None
+    skew: np.ndarray = None
+    own_status: np.ndarray = None
+    injected: np.ndarray = None
 
 
 @dataclass
@@ -65,6 +69,8 @@ class Timeline:
         junk = []
         cycle = 0
         bfm_free = 0
+        # the monitoring range has free wait states, so nothing may queue behind its accesses
+        unsure = False
         for item in stimulus.items:
             if isinstance(item, Slot):
                 start = cycle
@@ -86,21 +92,22 @@ class Timeline:
                 for link, phase, sof, word in item.junk:
                     junk.append((start + phase, link, sof, word))
                 for access in item.apb:
-                    if regs.region_of(access.addr) in ("mon", "readout"):
-                        raise StimulusError("in-block accesses to the mon and readout ranges "
-                                            "are not modelled (their wait states are free)")
+                    if regs.region_of(access.addr) == "readout":
+                        raise StimulusError("in-block accesses to the readout range are not "
+                                            "modelled (their wait states are free)")
+                    if unsure and start + access.phase < bfm_free:
+                        raise StimulusError(f"block {len(self.block_start) - 1}: an access "
+                                            "queues behind a monitoring access")
                     access.setup = max(start + access.phase, bfm_free)
-                    access.access = access.setup + 1
-                    bfm_free = access.access + 1
+                    bfm_free = monitor.place(access)
+                    unsure = access.latest > access.access
                     self.accesses.append(access)
                 cycle += geo.PHASES
             elif isinstance(item, Apb):
                 access = item
-                if regs.region_of(access.addr) in ("mon", "readout") and not (
-                        access.data == DONT_CARE and access.err == DONT_CARE):
-                    raise StimulusError("the mon and readout ranges are not modelled")
                 access.setup = max(cycle, bfm_free)
-                access.access = access.setup + 1
+                monitor.place(access)
+                unsure = False
                 self.loose[access.setup] = "a blocking access"
                 cycle = access.access + 1
                 bfm_free = cycle
@@ -169,7 +176,11 @@ class Control:
         self.checks = []
         self.irq_reads = []
         self.irq_clears = []
+        self.mon_accesses = []
+        self.watch = set()
+        self.snapshots = {}
         self.segment = -1
+        self.readout = None
         self.reset_state()
 
     def reset_state(self):
@@ -214,6 +225,8 @@ class Control:
                     raise StimulusError(f"APB access completes at cycle {cycle} inside a reset")
                 self.reset_state()
                 continue
+            if cycle in self.watch:
+                self.snapshots[cycle] = (self.irq_status, self.irq_enable)
             pending = []
             access = access_at.get(cycle)
             if access is not None:
@@ -236,10 +249,11 @@ class Control:
     def fast_command(self, cycle, value):
         if self.state == WAITING:
             if value & 1:
-                if value & ~1:
+                if value & ~5:
                     raise StimulusError(f"cycle {cycle}: other fast commands with the "
                                         "crossing-zero that starts the slot")
                 self.start(cycle)
+                self.accept(cycle, value)
             return
 
         phase = (cycle - self.origin) % geo.PHASES
@@ -278,6 +292,11 @@ class Control:
         elif value & 2:
             self.resync(cycle)
         self.record(cycle, self.state == RUNNING, cz)
+        self.accept(cycle, value)
+
+    def accept(self, cycle, value):
+        if value & 4 and self.readout is not None:
+            self.readout.accept(cycle, self.slots[-1])
 
     def record(self, cycle, crossing, cz):
         self.slots.append(SlotRecord(cycle, self.count, crossing, self.bcid, cz, self.epoch,
@@ -367,6 +386,8 @@ class Control:
             return 0, 1
         if area == "shadow":
             return self.shadow[address], 0
+        if area == "readout" and self.readout is not None:
+            return self.readout.read(cycle, address)
         if area != "control":
             raise StimulusError(f"read of {address:04x} is not modelled")
         if address == regs.BCID and self.started and self.state != RUNNING:
@@ -391,6 +412,9 @@ class Control:
 
     def apb(self, cycle, access, pending):
         address = access.addr & 0xFFFC
+        if regs.region_of(address) == "mon":
+            self.mon_accesses.append(access)
+            return
         self.checks.append((cycle, address, access))
         if not access.write:
             data, err = self.read_value(cycle, address)
@@ -406,6 +430,8 @@ class Control:
         area = regs.region_of(address)
         if area == "unmapped":
             return 1
+        if area == "readout" and self.readout is not None:
+            return self.readout.write(cycle, address, data, strobe, pending)
         if area in ("mon", "readout"):
             raise StimulusError(f"write to {address:04x} is not modelled")
         if area == "shadow":
@@ -536,6 +562,8 @@ class Links:
             status[masked] = geo.STATUS_MASKED
             aligned[masked] = False
             crossing.status = status
+            crossing.skew = np.where(np.isin(status, (geo.STATUS_DOWN, geo.STATUS_MASKED)), 0xF,
+                                     skew)
             crossing.raw = geo.unpack_links(words, status == geo.STATUS_GOOD)
 
     def align(self, start, link):
@@ -566,6 +594,7 @@ class Model:
 
     def run(self):
         timeline = self.timeline
+        self.monitor = monitor.Monitor(self)
         slots = self.control.run()
         for slot in slots:
             if not slot.crossing:
@@ -577,6 +606,7 @@ class Model:
             self.crossings.append(Crossing(block, slot.cycle, slot.count & 0xFFFF, slot.bcid,
                                            slot.cz, slot.epoch, slot.settings, slot.segment))
         Links(timeline).run(self.crossings)
+        self.monitor.inject()
         for crossing in self.crossings:
             key = (crossing.raw.tobytes(), crossing.status.tobytes(), crossing.settings.ident)
             result = self._cache.get(key)
@@ -586,6 +616,7 @@ class Model:
             crossing.physics = result
             crossing.words = physics.frame_words(result, crossing.bcid, crossing.epoch,
                                                  int(crossing.settings.selfcheck))
+        self.monitor.run()
         self.fill_irq_reads()
         return self
 
@@ -606,7 +637,7 @@ class Model:
             floor = max(clears + [first for first in resets if first < cycle], default=-1)
             if any(floor < event < cycle for event in events):
                 value |= regs.IRQ_LINK_ERROR
-            expect(access, value, None)
+            expect(access, self.monitor.irq_status(cycle, value), None)
 
     def obj_lines(self):
         lines = []

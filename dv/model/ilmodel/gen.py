@@ -11,6 +11,9 @@ from . import regs
 from . import traffic
 from .case import ALL_LINKS, Case
 from .chip import Model
+from .gen_monitor import MONITOR_TESTS
+from .gen_readout import READOUT_TESTS
+from .gen_trigger import TRIGGER_TESTS
 from .stim import Frame, parse
 
 TESTS = {}
@@ -47,8 +50,10 @@ def menu_settings(rng):
         cos = round(1023 * math.cos(angle))
         sin = round(1023 * math.sin(angle))
         values[regs.col_factor(column)] = (sin & 0xFFF) << 16 | (cos & 0xFFF)
+    last = geo.GROUPS - 1
+    word = regs.geom_mask(last // 32)
     values[regs.geom_mask(0)] = 1 << 0
-    values[regs.geom_mask(4)] = 1 << (geo.GROUPS - 1 - 128)
+    values[word] = values.get(word, 0) | 1 << last % 32
     return values
 
 
@@ -56,17 +61,20 @@ def menu_settings(rng):
 
 def moderate(rng, raw=None):
     raw = traffic.empty() if raw is None else raw
+    first, last = geo.HALO - 1, geo.ROWS - geo.HALO + 1
     traffic.noise(rng, raw, float(rng.choice([0.02, 0.05, 0.1])), top=3)
     for _ in range(int(rng.integers(0, 5))):
         partner = [None, (0, 1), (1, 0), (1, 1), (0, -1)][int(rng.integers(5))]
         energy = float(np.exp(rng.uniform(np.log(5), np.log(700))))
-        traffic.shower(rng, raw, int(rng.integers(3, 21)), int(rng.integers(3, 21)), energy,
-                       partner, had_share=float(rng.choice([0, 0, 0.05, 0.8])))
+        traffic.shower(rng, raw, int(rng.integers(first, last)), int(rng.integers(first, last)),
+                       energy, partner, had_share=float(rng.choice([0, 0, 0.05, 0.8])))
     if rng.random() < 0.3:
-        traffic.jet(rng, raw, int(rng.integers(2, 19)), int(rng.integers(2, 19)),
-                    int(rng.integers(2, 6)), float(rng.uniform(10, 200)))
+        traffic.jet(rng, raw, int(rng.integers(first - 1, last - 2)),
+                    int(rng.integers(first - 1, last - 2)), int(rng.integers(2, 6)),
+                    float(rng.uniform(10, 200)))
     if rng.random() < 0.03:
-        raw[int(rng.integers(0, 24)), int(rng.integers(0, 24))] = traffic.tower(0xFF, 0x10)
+        raw[int(rng.integers(0, geo.ROWS)), int(rng.integers(0, geo.COLS))] = traffic.tower(0xFF,
+                                                                                            0x10)
     return raw
 
 
@@ -100,7 +108,7 @@ def physics_crossing(rng, number):
 
     # two towers across a region boundary
     if rng.random() < 0.4:
-        odd = geo.HALO + 1 + 2 * int(rng.integers(0, 7))
+        odd = geo.HALO + 1 + 2 * int(rng.integers(0, max(geo.CORE // 2 - 1, 1)))
         other = int(rng.integers(geo.HALO, geo.ROWS - geo.HALO))
         energy = float(rng.uniform(10, 300))
         if rng.random() < 0.5:
@@ -111,23 +119,25 @@ def physics_crossing(rng, number):
             traffic.put(raw, other, odd + 1, traffic.code(energy * rng.uniform(0.2, 1.0)))
 
     # more showers, some with hadronic overlap
+    first, last = geo.HALO - 2, geo.ROWS - geo.HALO + 2
     for _ in range(int(rng.poisson(2))):
-        traffic.shower(rng, raw, int(rng.integers(2, 22)), int(rng.integers(2, 22)),
+        traffic.shower(rng, raw, int(rng.integers(first, last)), int(rng.integers(first, last)),
                        float(np.exp(rng.uniform(np.log(5), np.log(1500)))),
                        PARTNERS[int(rng.integers(len(PARTNERS)))],
                        had_share=float(rng.choice([0, 0, 0.02, 0.1, 0.3, 1.0, 3.0])))
 
     # jets
     for _ in range(int(rng.choice([0, 0, 1, 2, 3]))):
-        traffic.jet(rng, raw, int(rng.integers(0, 21)), int(rng.integers(0, 21)),
-                    int(rng.integers(2, 7)), float(rng.uniform(10, 400)))
+        traffic.jet(rng, raw, int(rng.integers(0, geo.ROWS - 3)),
+                    int(rng.integers(0, geo.COLS - 3)), int(rng.integers(2, 7)),
+                    float(rng.uniform(10, 400)))
 
     # saturation
     if rng.random() < 0.05:
         layer = int(rng.integers(3))
         em = 0xFF if layer in (0, 2) else int(rng.integers(0, 40))
         had = 0xFF if layer in (1, 2) else int(rng.integers(0, 10))
-        raw[int(rng.integers(2, 22)), int(rng.integers(2, 22))] = traffic.tower(em, had)
+        raw[int(rng.integers(first, last)), int(rng.integers(first, last))] = traffic.tower(em, had)
     return raw
 
 
@@ -889,6 +899,11 @@ def restart():
     return case
 
 
+TESTS.update(READOUT_TESTS)
+TESTS.update(MONITOR_TESTS)
+TESTS.update(TRIGGER_TESTS)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 -m ilmodel.gen",
                                      description="Write stim.txt and expect.txt of a top-level "
@@ -898,7 +913,10 @@ def main(argv=None):
     source.add_argument("--stim", help="a hand-written stim.txt; expectations written as ? "
                         "are filled in")
     parser.add_argument("--out", required=True, help="folder for stim.txt and expect.txt")
+    parser.add_argument("--geometry", choices=sorted(geo.GEOMETRIES), default=geo.FULL.name,
+                        help="build of il_l1calo (default: full)")
     args = parser.parse_args(argv)
+    geo.use(args.geometry)
 
     begin = time.monotonic()
     try:

@@ -5,18 +5,23 @@ import numpy as np
 from . import geometry as geo
 from .crc import crc16_words
 
-# template placement, η0 from HALO - 1 and φ0 from HALO
-TEMPLATE_ROW0 = geo.HALO - 1
-TEMPLATE_COL0 = geo.HALO
-TEMPLATE_ROWS = geo.ROWS - geo.HALO - 1 - TEMPLATE_ROW0 + 1
-TEMPLATE_COLS = geo.COLS - geo.HALO - 1 - TEMPLATE_COL0 + 1
-
 EG_OBJECTS = 12
 JET_OBJECTS = 8
 SUM_LIMIT = (1 << 20) - 1
 SIGNED_LOW, SIGNED_HIGH = -(1 << 19), (1 << 19) - 1
 
-LOW, HIGH = geo.HALO, geo.ROWS - geo.HALO
+
+def _placement():
+    # template placement, η0 from HALO - 1 and φ0 from HALO, and the core bounds
+    global TEMPLATE_ROW0, TEMPLATE_COL0, TEMPLATE_ROWS, TEMPLATE_COLS, LOW, HIGH
+    TEMPLATE_ROW0 = geo.HALO - 1
+    TEMPLATE_COL0 = geo.HALO
+    TEMPLATE_ROWS = geo.ROWS - geo.HALO - 1 - TEMPLATE_ROW0 + 1
+    TEMPLATE_COLS = geo.COLS - geo.HALO - 1 - TEMPLATE_COL0 + 1
+    LOW, HIGH = geo.HALO, geo.ROWS - geo.HALO
+
+
+geo.follow(_placement)
 
 
 @dataclass
@@ -141,6 +146,29 @@ def templates(tower_class, thresholds, enabled):
     return fired, fired & eb1, fired & nb1
 
 
+# the six templates of a region in priority order, as (row offset, column offset, assignment)
+# from the template at the region's top-left tower minus one row
+PRIORITY = ((0, 0, "c1"), (1, 0, "fired"), (2, 0, "b1"), (0, 1, "c1"), (1, 1, "fired"),
+            (2, 1, "b1"))
+
+
+def priority_positions(towers, settings):
+    """Per plane and region, bit i - 1 set for each priority position i whose template fires
+    and assigns into the region, and for each position whose template fires at all."""
+    thresholds, enabled = plane_thresholds(settings)
+    fired, to_b1, to_c1 = templates(towers.tower_class, thresholds, enabled)
+    kinds = {"c1": to_c1, "fired": fired, "b1": to_b1}
+    half = geo.CORE // 2
+    assigning = np.zeros((geo.PLANES, half, half), dtype=np.int64)
+    firing = np.zeros((geo.PLANES, half, half), dtype=np.int64)
+    for position, (row, column, kind) in enumerate(PRIORITY):
+        rows = slice(row, row + 2 * half, 2)
+        columns = slice(column, column + 2 * half, 2)
+        assigning |= kinds[kind][:, rows, columns].astype(np.int64) << position
+        firing |= fired[:, rows, columns].astype(np.int64) << position
+    return assigning, firing
+
+
 def eg_regions(towers, settings):
     thresholds, enabled = plane_thresholds(settings)
     fired, to_b1, to_c1 = templates(towers.tower_class, thresholds, enabled)
@@ -173,14 +201,11 @@ def eg_regions(towers, settings):
                  | sat[top + 1:top + 1 + TEMPLATE_ROWS, left:left + TEMPLATE_COLS]
                  | sat[top + 1:top + 1 + TEMPLATE_ROWS, left + 1:left + 1 + TEMPLATE_COLS])
 
-    # six templates per region in priority order, as (row offset, column offset, kind)
-    order = ((0, 0, "c1"), (1, 0, "fired"), (2, 0, "b1"), (0, 1, "c1"), (1, 1, "fired"),
-             (2, 1, "b1"))
     kinds = {"c1": to_c1, "fired": fired, "b1": to_b1}
     cluster = np.zeros((geo.PLANES, half, half), dtype=np.int64)
     cluster_sat = np.zeros((geo.PLANES, half, half), dtype=bool)
     taken = np.zeros((geo.PLANES, half, half), dtype=bool)
-    for row, column, kind in order:
+    for row, column, kind in PRIORITY:
         pick = kinds[kind][:, row:row + 2 * half:2, column:column + 2 * half:2] & ~taken
         cluster = np.where(pick, inner[None, row:row + 2 * half:2, column:column + 2 * half:2],
                            cluster)
@@ -194,10 +219,44 @@ def eg_regions(towers, settings):
     return code, eflag, cluster_et, cluster_flag
 
 
+def priority_summary(crossings):
+    """How the cluster ET priority order decided over the crossings of a test case."""
+    totals = np.zeros(4, dtype=np.int64)
+    positions = set()
+    done = {}
+    for crossing in crossings:
+        result = crossing.physics
+        if id(result) not in done:
+            assigning, firing = priority_positions(result.towers, crossing.settings)
+            assigning = assigning.reshape(geo.PLANES, -1)
+            firing = firing.reshape(geo.PLANES, -1)
+            eflag = result.region_eflag.reshape(geo.PLANES, -1)
+            counts = np.zeros(4, dtype=np.int64)
+            found = set()
+            for region in np.flatnonzero(eflag.any(axis=0)):
+                plane = int(np.flatnonzero(eflag[:, region])[-1])
+                mask = int(assigning[plane, region])
+                ahead = (mask & -mask) - 1
+                others = np.delete(firing[:, region], plane)
+                counts += (1, mask & (mask - 1) != 0, int(firing[plane, region]) & ahead != 0,
+                           int(np.bitwise_or.reduce(others)) & ahead != 0)
+                if mask & (mask - 1):
+                    found.add(tuple(p + 1 for p in range(6) if mask >> p & 1))
+            done[id(result)] = (counts, found)
+        counts, found = done[id(result)]
+        totals += counts
+        positions |= found
+    listed = ", ".join("+".join(map(str, item)) for item in sorted(positions)) or "none"
+    return (f"priority: {totals[0]} candidate regions, {totals[1]} with more than one template "
+            f"of the winning plane assigning into them (positions {listed}), {totals[2]} where a "
+            f"template ahead in the order fired in the winning plane and assigned elsewhere, "
+            f"{totals[3]} where one fired in another plane")
+
+
 def jets(towers, settings):
-    groups = geo.ROWS // 2
-    supers = towers.tower_et.reshape(groups, 2, groups, 2).sum(axis=(1, 3))
-    supers_sat = towers.tower_sat.reshape(groups, 2, groups, 2).any(axis=(1, 3))
+    rows, columns = geo.ROWS // 2, geo.COLS // 2
+    supers = towers.tower_et.reshape(rows, 2, columns, 2).sum(axis=(1, 3))
+    supers_sat = towers.tower_sat.reshape(rows, 2, columns, 2).any(axis=(1, 3))
     low, size = geo.HALO // 2, geo.CORE // 2
 
     def shifted(array, row, column):
@@ -268,7 +327,7 @@ def process(raw, status, settings):
     payload[21] = sum_word(ex, saturated, True)
     payload[22] = sum_word(ey, saturated, True)
     bad = [bool(value in (geo.STATUS_CRC, geo.STATUS_BCID, geo.STATUS_DOWN)) for value in status]
-    payload[23] = sum(1 << link for link in range(32) if bad[link])
+    payload[23] = sum(1 << link for link in range(min(32, geo.LINKS)) if bad[link])
     payload[24] = sum(1 << (link - 32) for link in range(32, geo.LINKS) if bad[link])
     for word in range(7):
         value = 0

@@ -1,6 +1,7 @@
 import numpy as np
 
 from . import geometry as geo
+from .stim import DONT_CARE, StimulusError
 
 CHIP_ID = 0x494C4331
 
@@ -88,7 +89,10 @@ def col_factor(column):
     return COL_FACTOR + 4 * column
 
 
-def _shadow_table():
+def _shadow_table(geometry):
+    links = 3 * geometry.rows // 2
+    groups = (geometry.rows // 2) * (geometry.cols // 2)
+    core = geometry.rows - 2 * geometry.halo
     table = {}
     for code in range(1, 7):
         table[class_cfg(code)] = (0x0001_0FFF, (1 << 16) | 16 * code)
@@ -101,19 +105,33 @@ def _shadow_table():
     table[JET_SEED] = (0x7FFF, 32)
     table[SUM_THRESHOLD] = (0x1FFF, 0)
     table[READOUT] = (0x0003_01FF, 0x0001_0064)
-    table[link_mask(0)] = (0xFFFF_FFFF, 0)
-    table[link_mask(1)] = (0x0000_000F, 0)
-    for word in range(5):
-        table[geom_mask(word)] = (0xFFFF_FFFF if word < 4 else 0x0000_FFFF, 0)
-    for row in range(geo.ROWS):
+    for word in range(-(-links // 32)):
+        table[link_mask(word)] = ((1 << min(links - 32 * word, 32)) - 1, 0)
+    for word in range(-(-groups // 32)):
+        table[geom_mask(word)] = ((1 << min(groups - 32 * word, 32)) - 1, 0)
+    for row in range(geometry.rows):
         table[row_factor(row)] = (0x03FF_03FF, 0x03FF_03FF)
-    for column in range(geo.CORE):
+    for column in range(core):
         table[col_factor(column)] = (0x0FFF_0FFF, 0)
     return table
 
 
-# address: (implemented bits, reset value)
-SHADOW = _shadow_table()
+def _follow_geometry():
+    # address: (implemented bits, reset value)
+    global SHADOW, UNPINNED, UNPINNED_BITS
+    SHADOW = _shadow_table(geo.CURRENT)
+
+    # addresses and bits that the full build has and a smaller build does not, where the
+    # specification leaves open whether they are unmapped, stored or read as 0
+    UNPINNED = frozenset(FULL_SHADOW) - frozenset(SHADOW)
+    UNPINNED_BITS = {}
+    unused_planes = (1 << 6) - (1 << geo.PLANES)
+    if unused_planes:
+        UNPINNED_BITS[PLANE_CTRL] = unused_planes
+    Settings._cache.clear()
+
+
+FULL_SHADOW = _shadow_table(geo.FULL)
 
 CONTROL_MASK = {
     ID: 0xFFFF_FFFF, CTRL: 0x3, STATUS: 0x3F, IRQ_STATUS: 0xFF, IRQ_ENABLE: 0xFF,
@@ -143,9 +161,9 @@ for _band in range(6):
     NAMES[ratio_cut(_band)] = f"RATIO_CUT[{_band}]"
 for _word in range(2):
     NAMES[link_mask(_word)] = f"LINK_MASK[{_word}]"
-for _row in range(geo.ROWS):
+for _row in range(geo.FULL.rows):
     NAMES[row_factor(_row)] = f"ROW_FACTOR[{_row}]"
-for _column in range(geo.CORE):
+for _column in range(geo.FULL.rows - 2 * geo.FULL.halo):
     NAMES[col_factor(_column)] = f"COL_FACTOR[{_column}]"
 
 
@@ -156,6 +174,8 @@ def name(address):
 def region_of(address):
     """Which part of the map an address falls in: control, shadow, mon, readout or unmapped."""
     address &= 0xFFFC
+    if address in UNPINNED:
+        raise StimulusError(f"{name(address)} is not pinned down in the {geo.CURRENT.name} build")
     if address in CONTROL_MASK:
         return "control"
     if address in SHADOW:
@@ -178,6 +198,13 @@ def strobe_mask(strobe):
 def merge(old, data, strobe, implemented):
     mask = strobe_mask(strobe)
     return int(((old & ~mask) | (data & mask)) & implemented)
+
+
+def readback(address, value):
+    """Expected read of a shadow register after writing value, x where it is not pinned down."""
+    if address in UNPINNED_BITS:
+        return DONT_CARE
+    return value & SHADOW[address][0]
 
 
 def shadow_reset():
@@ -228,10 +255,12 @@ class Settings:
         columns = [shadow[col_factor(c)] for c in range(geo.CORE)]
         self.cos = np.array([signed12(value) for value in columns], dtype=np.int64)
         self.sin = np.array([signed12(value >> 16) for value in columns], dtype=np.int64)
-        links = shadow[link_mask(0)] | shadow[link_mask(1)] << 32
+        links = 0
+        for word in range(-(-geo.LINKS // 32)):
+            links |= shadow[link_mask(word)] << (32 * word)
         self.link_mask = np.array([bool(links >> link & 1) for link in range(geo.LINKS)])
         groups = 0
-        for word in range(5):
+        for word in range(-(-geo.GROUPS // 32)):
             groups |= shadow[geom_mask(word)] << (32 * word)
         self.geom_mask = np.array([bool(groups >> group & 1) for group in range(geo.GROUPS)])
         self._tables = None
@@ -246,3 +275,6 @@ class Settings:
             had[:, 0xFF] = 4095
             self._tables = (em, had)
         return self._tables
+
+
+geo.follow(_follow_geometry)

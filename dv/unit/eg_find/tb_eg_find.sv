@@ -1229,6 +1229,171 @@ module tb_eg_find
     $display("resets in traffic: %0d", resets);
   endtask
 
+  // Two fired templates of one plane never assign into one region, so the priority order is
+  // only seen where a template ahead of (or behind) the assigning one fires and assigns
+  // elsewhere. Each pattern covers rows top - 1 to top + 2 and columns left to left + 2 of a
+  // region: E is the class of the winning plane, L that of a lower plane, . class 0.
+  localparam int unsigned DECOYS = 14;
+  string decoy_rows[DECOYS][4] = '{
+      '{"E..", "...", "E..", "..."},
+      '{"E..", "..E", ".E.", "..."},
+      '{"E..", "...", ".E.", "..."},
+      '{".E.", "...", "E..", "..."},
+      '{".E.", "...", ".E.", "..."},
+      '{".E.", "E..", "..E", ".E."},
+      '{"...", "E..", "..E", ".E."},
+      '{"L..", "...", "E..", "..."},
+      '{"L..", "..E", ".E.", "..."},
+      '{"L..", "...", ".E.", "..."},
+      '{".L.", "...", "E..", "..."},
+      '{".L.", "...", ".E.", "..."},
+      '{".E.", "E..", "..L", ".L."},
+      '{"...", "E..", "..L", ".L."}
+  };
+  int decoy_position[DECOYS] = '{1, 1, 1, 4, 4, 6, 6, 1, 1, 1, 4, 4, 6, 6};
+  int winning_position[DECOYS] = '{3, 5, 6, 3, 6, 1, 2, 3, 5, 6, 3, 6, 1, 2};
+
+  // top-left inner tower of the template at a priority position of the region at (top, left)
+  function automatic void template_origin(int top, int left, int position, output int row,
+                                          output int col);
+    int row_offset[6] = '{0, 1, 2, 0, 1, 2};
+    int col_offset[6] = '{0, 0, 0, 1, 1, 1};
+    row = top - 1 + row_offset[position-1];
+    col = left + col_offset[position-1];
+  endfunction
+
+  function automatic bit in_inner(int row, int col, int origin_row, int origin_col);
+    return row >= origin_row && row <= origin_row + 1 && col >= origin_col &&
+        col <= origin_col + 1;
+  endfunction
+
+  task automatic test_priority_decoys();
+    crossing_c crossings[$];
+    int tops[$];
+    int lefts[$];
+    int decoys[$];
+    int winners[$];
+    int decoy_planes[$];
+    int winning_plane = PLANES - 1;
+    int lower_plane = PLANES / 2 - 1;
+    int ahead = 0;
+    send_menu(NORMAL_MENU);
+    for (int pattern = 0; pattern < DECOYS; pattern++) begin
+      // decoys at positions 1 and 4 assign upwards, at 6 downwards
+      int edge_row = decoy_position[pattern] == 6 ? REGION_ROWS - 1 : 0;
+      int rows[$];
+      rows.push_back(edge_row);
+      if (REGION_ROWS > 2) rows.push_back(1 + pattern % (REGION_ROWS - 2));
+      foreach (rows[index]) begin
+        for (int sat_in_winner = 0; sat_in_winner < 2; sat_in_winner++) begin
+          int top = HALO + 2 * rows[index];
+          int left = HALO + 2 * ((pattern + 3 * rows[index]) % REGION_COLS);
+          int decoy_row, decoy_col, winner_row, winner_col;
+          int choices_row[$];
+          int choices_col[$];
+          int pick;
+          grid_c grid = stimulus::quiet_grid(1'b1);
+          template_origin(top, left, decoy_position[pattern], decoy_row, decoy_col);
+          template_origin(top, left, winning_position[pattern], winner_row, winner_col);
+          for (int a = 0; a < 4; a++) begin
+            for (int b = 0; b < 3; b++) begin
+              int row = top - 1 + a;
+              int col = left + b;
+              byte symbol = decoy_rows[pattern][a][b];
+              int unsigned code = symbol == "E" ? PLANES : symbol == "L" ? PLANES / 2 : 0;
+              grid.put(row, col, code, $urandom_range(MAX_ET));
+              // the saturated tower lies in one of the two templates only
+              if ((sat_in_winner != 0) == in_inner(row, col, winner_row, winner_col) &&
+                  (sat_in_winner != 0) != in_inner(row, col, decoy_row, decoy_col)) begin
+                choices_row.push_back(row);
+                choices_col.push_back(col);
+              end
+            end
+          end
+          pick = $urandom_range(choices_row.size() - 1);
+          grid.put(choices_row[pick], choices_col[pick],
+                   int'(grid.cls[choices_row[pick]][choices_col[pick]]), SATURATED_ET);
+          crossings.push_back(send(grid, $sformatf(
+                                   "decoy %0d %s plane, winner %0d, region at (%0d,%0d)",
+                                   decoy_position[pattern],
+                                   pattern < DECOYS / 2 ? "same" : "lower",
+                                   winning_position[pattern],
+                                   top,
+                                   left
+                                   )));
+          tops.push_back(top);
+          lefts.push_back(left);
+          decoys.push_back(decoy_position[pattern]);
+          winners.push_back(winning_position[pattern]);
+          decoy_planes.push_back(pattern < DECOYS / 2 ? winning_plane : lower_plane);
+          if (decoy_position[pattern] < winning_position[pattern]) ahead++;
+        end
+      end
+    end
+    wait_done();
+
+    foreach (crossings[index]) begin
+      crossing_c crossing = crossings[index];
+      int top = tops[index];
+      int left = lefts[index];
+      int region_row = (top - int'(HALO)) / 2;
+      int region_col = (left - int'(HALO)) / 2;
+      int decoy_row, decoy_col, winner_row, winner_col, assigned_row;
+      int unsigned decoy_sum = 0, winner_sum = 0;
+      bit decoy_sat = 1'b0, winner_sat = 1'b0;
+      bit q[4][4];
+      bit e[4][4];
+      template_origin(top, left, decoys[index], decoy_row, decoy_col);
+      template_origin(top, left, winners[index], winner_row, winner_col);
+      for (int a = 0; a < 2; a++) begin
+        for (int b = 0; b < 2; b++) begin
+          decoy_sum += crossing.grid.et[decoy_row+a][decoy_col+b];
+          decoy_sat |= crossing.grid.sat[decoy_row+a][decoy_col+b];
+          winner_sum += crossing.grid.et[winner_row+a][winner_col+b];
+          winner_sat |= crossing.grid.sat[winner_row+a][winner_col+b];
+        end
+      end
+
+      // the decoy fires in its plane and assigns outside the region
+      for (int a = 0; a < 4; a++) begin
+        for (int b = 0; b < 4; b++) begin
+          int unsigned code = int'(crossing.grid.cls[decoy_row-1+a][decoy_col-1+b]);
+          q[a][b] = code < decoy_planes[index] + 1;
+          e[a][b] = code == decoy_planes[index] + 1;
+        end
+      end
+      assigned_row = e[1][1] ? decoy_row : decoy_row + 1;
+      if (!model::evaluation(q, e) || in_inner(assigned_row, decoy_col, top, left)) begin
+        fail($sformatf("%s: the decoy does not fire or assigns into the region", crossing.name));
+      end
+      if (decoy_sum == winner_sum || decoy_sat == winner_sat) begin
+        fail($sformatf("%s: decoy and winner sums or flags are equal", crossing.name));
+      end
+      if (crossing.expected.et[region_row][region_col] != winner_sum) begin
+        fail($sformatf("%s: the reference takes cluster ET %0d, the winning template has %0d",
+                       crossing.name, crossing.expected.et[region_row][region_col], winner_sum));
+      end
+      if (int'(crossing.observed.code[region_row][region_col]) != PLANES ||
+          crossing.observed.et[region_row][region_col] != winner_sum ||
+          crossing.observed.sat[region_row][region_col] != winner_sat) begin
+        fail($sformatf(
+             "%s: code %0d cluster %0d sat %0d, expected %0d %0d %0d (decoy %0d %0d)",
+             crossing.name,
+             crossing.observed.code[region_row][region_col],
+             crossing.observed.et[region_row][region_col],
+             crossing.observed.sat[region_row][region_col],
+             PLANES,
+             winner_sum,
+             winner_sat,
+             decoy_sum,
+             decoy_sat
+             ));
+      end
+    end
+    $display("priority decoys: %0d crossings, %0d with the decoy ahead of the winning template",
+             crossings.size(), ahead);
+  endtask
+
   initial begin : tests
     void'($urandom(SEED));
     wait (!rst);
@@ -1244,6 +1409,7 @@ module tb_eg_find
     test_random(1500);
     test_bank_switch();
     test_reset_in_traffic();
+    test_priority_decoys();
     repeat (20) @(posedge clk);
 
     $display("%0d crossings, %0d regions compared, %0d candidates", checked_crossings,

@@ -1,0 +1,636 @@
+import numpy as np
+
+from . import geometry as geo
+from . import monitor as mon
+from . import regs
+from . import traffic
+from .case import ALL_LINKS, Case
+
+MONITOR_TESTS = {}
+
+ACCEPT = 4
+TEST_PULSE = 8
+
+
+def test(function):
+    MONITOR_TESTS[function.__name__] = function
+    return function
+
+
+def helpers():
+    # gen imports this module, so its helpers are taken at run time
+    from . import gen
+    return gen
+
+
+def new_case(name, seed):
+    case = Case(name, seed)
+    case.stim = mon.Stimulus()
+    return case
+
+
+def done(case):
+    case.run()
+    case.notes.append(case.model.monitor.note())
+    return case
+
+
+def stop(case, raw=None, links=ALL_LINKS):
+    """Last crossing with a restart request and the six drain slots, the slot then waits."""
+    slot = case.slot(raw, links=links, comment="restart")
+    case.apb_write(slot, 2, regs.CTRL, regs.CTRL_RESTART, err=0)
+    for _ in range(6):
+        case.idle_slot(comment="drain")
+    case.stim.idle(4)
+
+
+def read_all(case, addresses):
+    for address in addresses:
+        case.stim.read(address)
+
+
+def tower_bit(row, column):
+    index = geo.CORE * (row - geo.HALO) + column - geo.HALO
+    return index // 32, index % 32
+
+
+def link_registers(link):
+    return (mon.link_crc_count(link), mon.link_bcid_count(link), mon.link_down_count(link),
+            mon.link_status(link))
+
+
+def rates():
+    return [mon.eg_rate(plane) for plane in range(1, geo.PLANES + 1)] + [mon.JET_RATE]
+
+
+def every_register():
+    addresses = []
+    for link in range(geo.LINKS):
+        addresses.extend(link_registers(link))
+    addresses += rates()
+    addresses += [mon.HOT_CTRL] + [mon.hot_map(word) for word in range(mon.MAP_WORDS)]
+    addresses += [mon.OCCUPANCY, mon.SELFCHECK_STATUS, mon.SELFCHECK_COUNT, mon.SPY_CTRL,
+                  mon.SPY_STATUS, mon.INJECT_CTRL, mon.inject_select(0), mon.inject_select(1)]
+    return addresses
+
+
+def shower_crossing(rng, energy=(12, 40)):
+    """Isolated showers in the core that give e/gamma candidates in every plane in use."""
+    raw = traffic.empty()
+    for _ in range(int(rng.integers(2, 6))):
+        row = int(rng.integers(geo.HALO, geo.ROWS - geo.HALO))
+        column = int(rng.integers(geo.HALO, geo.COLS - geo.HALO))
+        traffic.put(raw, row, column, traffic.code(float(rng.uniform(*energy))))
+    return raw
+
+
+# link counters and status
+
+@test
+def monitor_links():
+    gen = helpers()
+    case = new_case("monitor_links", 101)
+    rng = case.rng
+    settings = gen.menu_settings(rng)
+    settings[regs.link_mask(1)] = 1 << (35 - 32)
+    case.start(settings)
+    case.stim.write(regs.IRQ_ENABLE, regs.IRQ_LINK_ERROR)
+    case.stim.read(mon.link_status(0))
+    case.skew = np.arange(geo.LINKS) % (geo.MAX_SKEW + 1)
+    case.notes.append("link L has skew L mod 9, link 35 is masked, link 7 drops at crossing 30 "
+                      "and returns at skew 2 with the crossing-zero at 61")
+
+    zeros = (0, 61)
+    total = 100
+    erring = [link for link in range(geo.LINKS) if link not in (7, 20, 35)]
+    plan = {number: [] for number in range(total)}
+
+    def crc(link, value):
+        return lambda slot: setattr(case.frame(slot, link), "crcxor", value)
+
+    def bcid(link, bit):
+        def edit(slot):
+            frame = case.frame(slot, link)
+            frame.bcid = frame.bcid ^ 1 << bit
+        return edit
+
+    # crc errors, crossing mismatches and both at once on two links per crossing
+    for number in range(10, 41):
+        for link in rng.choice(erring, size=2, replace=False):
+            link = int(link)
+            kind = number % 3
+            if kind in (0, 2):
+                plan[number].append(crc(link, int(rng.integers(1, 0x10000))))
+            if kind in (1, 2):
+                plan[number].append(bcid(link, int(rng.integers(0, 12))))
+    for number in range(70, 74):
+        plan[number].append(crc(3, 0x0101))
+
+    # link 7 loses the end of a frame and stays silent until the next crossing-zero
+    plan[30].append(lambda slot: setattr(case.frame(slot, 7), "gaps", (3, 4, 5, 6, 7, 8)))
+    for number in range(31, 61):
+        plan[number].append(lambda slot: case.drop(slot, 7))
+
+    # link 20 loses a header and is down until the crossing-zero
+    plan[45].append(lambda slot: setattr(case.frame(slot, 20), "gaps", (0,)))
+
+    # one monitoring read per block, cycling over the faulty links and a few good ones
+    watched = [7, 20, 3, 35, 0, 8, 17, 26, 34] + erring[:6]
+    polls = []
+    for link in watched:
+        polls.extend(link_registers(link))
+    control = {
+        5: [("irq", 4, None)],
+        50: [("read", regs.IRQ_STATUS), ("irq", 6, None)],
+        55: [("write", regs.IRQ_STATUS, regs.IRQ_LINK_ERROR)],
+        58: [("read", regs.IRQ_STATUS), ("irq", 6, None)],
+        85: [("read", regs.IRQ_STATUS), ("irq", 6, None)],
+        90: [("write", regs.IRQ_STATUS, 0xFF)],
+        92: [("read", regs.IRQ_STATUS), ("irq", 6, None)],
+    }
+
+    for number in range(total):
+        if number == 61:
+            case.skew[7] = 2
+        slot = case.slot(gen.moderate(rng), fc=1 if number in zeros else 0)
+        for action in plan[number]:
+            action(slot)
+        if number in control:
+            for entry in control[number]:
+                if entry[0] == "read":
+                    case.apb_read(slot, 2, entry[1])
+                elif entry[0] == "write":
+                    case.apb_write(slot, 2, entry[1], entry[2], err=0)
+                else:
+                    mon.check_irq(slot, entry[1])
+        elif number + 1 not in control:
+            case.apb_read(slot, 0, polls[number % len(polls)])
+    stop(case, gen.moderate(rng))
+    for link in range(geo.LINKS):
+        read_all(case, link_registers(link))
+    read_all(case, rates() + [regs.IRQ_STATUS])
+    case.stim.write(mon.link_crc_count(3), 0)
+    case.stim.write(mon.link_status(3), 0)
+    read_all(case, [mon.link_crc_count(3), mon.link_status(3)])
+
+    # every link at every other skew, each after a restart
+    for shift in range(1, geo.MAX_SKEW + 1):
+        case.skew = (np.arange(geo.LINKS) + shift) % (geo.MAX_SKEW + 1)
+        for number in range(12):
+            slot = case.slot(gen.moderate(rng), fc=1 if number == 0 else 0,
+                             comment=f"skews shifted by {shift}" if number == 0 else "")
+            if number == 4:
+                case.frame(slot, (5 * shift) % 35).crcxor = 0x2000
+            if number == 6:
+                case.frame(slot, (5 * shift + 1) % 35).bcid ^= 0x800
+            if number % 2:
+                case.apb_read(slot, 0, mon.link_status(int(rng.integers(0, geo.LINKS))))
+        stop(case, gen.moderate(rng))
+        read_all(case, [mon.link_status(link) for link in range(geo.LINKS)])
+        read_all(case, [mon.link_crc_count((5 * shift) % 35),
+                        mon.link_bcid_count((5 * shift + 1) % 35)])
+    case.stim.end(24)
+    return done(case)
+
+
+# hot towers and occupancy
+
+@test
+def monitor_hot():
+    gen = helpers()
+    case = new_case("monitor_hot", 102)
+    rng = case.rng
+    case.start(gen.menu_settings(rng))
+    window, threshold = 16, 12
+    case.stim.write(mon.HOT_CTRL, threshold << 16 | window)
+    case.stim.write(regs.IRQ_ENABLE, regs.IRQ_HOT_TOWER)
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    case.notes.append(f"HOT_CTRL window {window}, threshold {threshold}")
+
+    # tower a is active in every crossing, c in exactly 12 of 16, d in 11 and b in 8
+    towers = {"a": (9, 13), "b": (12, 6), "c": (15, 15), "d": (4, 19), "e": (19, 4)}
+
+    def grid(number, phase):
+        raw = traffic.empty()
+        position = number % window
+        if phase < 2:
+            traffic.put(raw, *towers["a"], 3)
+        if position // 4 % 2 == 0:
+            traffic.put(raw, *towers["b"], 2, 1)
+        if phase == 0 and position < threshold:
+            traffic.put(raw, *towers["c"], 0, 4)
+        if position < threshold - 1:
+            traffic.put(raw, *towers["d"], 7)
+        if phase == 2:
+            traffic.put(raw, *towers["e"], 1)
+        traffic.put(raw, 2, 2, 9)
+        traffic.put(raw, 21, 10, 9)
+        if number >= 3 * window:
+            raw = gen.moderate(rng, raw)
+        return raw
+
+    polls = [mon.hot_map(tower_bit(*towers[name])[0]) for name in ("a", "c", "e")]
+    polls += [mon.OCCUPANCY, mon.HOT_CTRL]
+    control = {
+        20: [("read", regs.IRQ_STATUS), ("irq", 6)],
+        22: [("write", regs.IRQ_STATUS, regs.IRQ_HOT_TOWER)],
+        24: [("read", regs.IRQ_STATUS), ("irq", 6)],
+        52: [("read", regs.IRQ_STATUS), ("irq", 6)],
+    }
+    total = 4 * window + 4
+    for number in range(total):
+        slot = case.slot(grid(number, min(number // window, 2)), fc=1 if number == 0 else 0)
+        if number in control:
+            for entry in control[number]:
+                if entry[0] == "read":
+                    case.apb_read(slot, 2, entry[1])
+                elif entry[0] == "write":
+                    case.apb_write(slot, 2, entry[1], entry[2], err=0)
+                else:
+                    mon.check_irq(slot, entry[1])
+        elif number + 1 not in control:
+            case.apb_read(slot, 0, polls[number % len(polls)])
+    stop(case, grid(total, 2))
+    read_all(case, [mon.hot_map(word) for word in range(mon.MAP_WORDS)])
+    read_all(case, [mon.OCCUPANCY, mon.HOT_CTRL, regs.IRQ_STATUS])
+
+    # a window of 0 never ends, so the map keeps its value
+    case.stim.write(mon.HOT_CTRL, 1 << 16)
+    case.stim.read(mon.HOT_CTRL)
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    for number in range(24):
+        slot = case.slot(grid(number, 1), fc=1 if number == 0 else 0)
+        case.apb_read(slot, 0, polls[number % len(polls)])
+    stop(case, grid(0, 1))
+    read_all(case, [mon.hot_map(word) for word in range(mon.MAP_WORDS)])
+
+    # a threshold of 0 makes no tower hot
+    case.stim.write(mon.HOT_CTRL, 4)
+    for number in range(8):
+        slot = case.slot(grid(number, 0), fc=1 if number == 0 else 0)
+        case.apb_read(slot, 0, polls[number % 2])
+    stop(case, grid(0, 0))
+    read_all(case, [mon.hot_map(word) for word in range(mon.MAP_WORDS)])
+    read_all(case, [mon.OCCUPANCY, regs.IRQ_STATUS])
+
+    # a HOT_CTRL write in mid-traffic starts a window with the crossings released after it
+    case.stim.write(mon.HOT_CTRL, 3 << 16 | 6)
+    for number in range(20):
+        slot = case.slot(grid(number, 0), fc=1 if number == 0 else 0)
+        if number == 8:
+            case.apb_write(slot, 3, mon.HOT_CTRL, 4 << 16 | 5, err=0)
+        elif number != 9:
+            case.apb_read(slot, 0, polls[number % len(polls)])
+    stop(case, grid(0, 0))
+    read_all(case, [mon.hot_map(word) for word in range(mon.MAP_WORDS)])
+    read_all(case, [mon.OCCUPANCY, mon.HOT_CTRL])
+    case.stim.end(24)
+    return done(case)
+
+
+# self-check
+
+@test
+def monitor_selfcheck():
+    gen = helpers()
+    case = new_case("monitor_selfcheck", 103)
+    rng = case.rng
+    menu = gen.menu_settings(rng)
+    case.start(menu)
+    case.stim.write(regs.IRQ_ENABLE, regs.IRQ_SELFCHECK)
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    threshold = 2
+    selfcheck = 0b100101 | 1 << 8 | threshold << 16
+    case.notes.append(f"self-check committed at block 12 with PLANE_CTRL {selfcheck:08x}, plane 2 "
+                      "flags forced low for crossing 60")
+
+    forced = 60
+    quiet = range(forced - 3, forced + 4)
+    polls = [mon.SELFCHECK_STATUS, mon.SELFCHECK_COUNT, mon.eg_rate(1), mon.eg_rate(2),
+             mon.JET_RATE]
+    total = 90
+    for number in range(total):
+        if number in quiet and number != forced:
+            raw = traffic.empty()
+        elif number == forced:
+            raw = shower_crossing(rng, (17, 29))
+        else:
+            raw = shower_crossing(rng) if number % 2 else gen.moderate(rng)
+        slot = case.slot(raw, fc=(1 if number == 0 else 0) | (2 if number == 12 else 0))
+        if number == 9:
+            case.apb_write(slot, 2, regs.PLANE_CTRL, selfcheck, err=0)
+            case.apb_write(slot, 5, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
+        elif number == forced + 2:
+            mon.force_flags(slot, 0, 2, 27)
+        elif number == 40:
+            case.apb_read(slot, 2, regs.IRQ_STATUS)
+            mon.check_irq(slot, 6)
+        elif number == forced + 10:
+            case.apb_read(slot, 2, regs.IRQ_STATUS)
+            mon.check_irq(slot, 6)
+        elif number == forced + 12:
+            case.apb_write(slot, 0, mon.SELFCHECK_STATUS, 0x1, err=0)
+        elif number == forced + 14:
+            case.apb_write(slot, 0, mon.SELFCHECK_STATUS, 0x2, err=0)
+        elif number == forced + 16:
+            case.apb_write(slot, 0, mon.SELFCHECK_COUNT, 0, err=0)
+        elif number in (8, 11, 13, 39, forced + 9, forced + 11, forced + 13, forced + 15):
+            pass
+        else:
+            case.apb_read(slot, 0, polls[number % len(polls)])
+    stop(case, gen.moderate(rng))
+    read_all(case, [mon.SELFCHECK_STATUS, mon.SELFCHECK_COUNT] + rates() + [regs.IRQ_STATUS])
+    case.stim.write(mon.SELFCHECK_STATUS, 0xFF)
+    read_all(case, [mon.SELFCHECK_STATUS])
+    case.stim.end(24)
+    return done(case)
+
+
+# spy buffer
+
+def spy_control(trigger, source, base=0):
+    return 1 | trigger << 1 | source << 3 | base << 8
+
+
+@test
+def monitor_spy():
+    gen = helpers()
+    case = new_case("monitor_spy", 104)
+    rng = case.rng
+    case.start(gen.menu_settings(rng))
+    case.stim.write(regs.IRQ_ENABLE, regs.IRQ_SPY_DONE)
+    captures = [
+        ("immediate", 0, 0, 0),
+        ("test pulse", 1, 1, 5),
+        ("first link error", 2, 1, 34),
+        ("first link error", 2, 0, 0),
+        ("test pulse", 1, 0, 0),
+        ("immediate", 0, 1, 0),
+        ("immediate, then armed again for a test pulse in mid-capture", 0, 0, 0),
+    ]
+    for index, (title, trigger, source, base) in enumerate(captures):
+        control = spy_control(trigger, source, base)
+        case.notes.append(f"capture {index}: {title}, source {source}, base {base}, SPY_CTRL "
+                          f"{control:04x}")
+        case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+        case.slot(gen.moderate(rng), fc=1, comment=f"capture {index}")
+        for _ in range(9):
+            case.slot(gen.moderate(rng))
+
+        # an arming write that is disarmed again before its trigger
+        if index == 1:
+            slot = case.slot(gen.moderate(rng), comment="armed and disarmed")
+            case.apb_write(slot, 0, mon.SPY_CTRL, spy_control(1, 0), err=0)
+            case.slot(gen.moderate(rng))
+            slot = case.slot(gen.moderate(rng))
+            case.apb_read(slot, 0, mon.SPY_STATUS)
+            slot = case.slot(gen.moderate(rng))
+            case.apb_write(slot, 0, mon.SPY_CTRL, 0, err=0)
+            case.slot(gen.moderate(rng))
+            slot = case.slot(gen.moderate(rng), fc=TEST_PULSE)
+            case.apb_read(slot, 0, mon.SPY_STATUS)
+            case.slot(gen.moderate(rng))
+
+        slot = case.slot(gen.moderate(rng), comment="arm")
+        case.apb_write(slot, 0, mon.SPY_CTRL, control, err=0)
+        case.slot(gen.moderate(rng))
+        slot = case.slot(gen.moderate(rng))
+        case.apb_read(slot, 0, mon.SPY_CTRL)
+        slot = case.slot(gen.moderate(rng))
+        case.apb_read(slot, 0, mon.SPY_STATUS)
+        rearm = index == len(captures) - 1
+        for number in range(40):
+            fc = TEST_PULSE if (trigger == 1 or rearm) and number in (4, 9) else 0
+            slot = case.slot(gen.moderate(rng), fc=fc)
+            if rearm and number == 2:
+                case.apb_write(slot, 0, mon.SPY_CTRL, spy_control(1, 1, 20), err=0)
+                continue
+            if trigger == 2 and number in (6, 12):
+                case.frame(slot, (7 * index + number) % geo.LINKS).crcxor = 0x0480
+            if number % 4 == 1:
+                case.apb_read(slot, 0, mon.SPY_STATUS)
+            elif number % 4 == 3:
+                case.apb_read(slot, 0, mon.SPY_DATA + 4 * int(rng.integers(0, mon.SPY_WORDS)))
+            if number == 36:
+                mon.check_irq(slot, 8)
+        slot = case.slot(gen.moderate(rng))
+        case.apb_read(slot, 2, regs.IRQ_STATUS)
+        case.apb_write(slot, 5, regs.IRQ_STATUS, regs.IRQ_SPY_DONE, err=0)
+        slot = case.slot(gen.moderate(rng))
+        mon.check_irq(slot, 4)
+        stop(case, gen.moderate(rng))
+        read_all(case, [mon.SPY_CTRL, mon.SPY_STATUS])
+        read_all(case, [mon.SPY_DATA + 4 * index for index in range(mon.SPY_WORDS)])
+
+    # a write without byte 0 neither arms nor disarms
+    case.stim.write(mon.SPY_CTRL, 0x0000_2A01, 0x2)
+    read_all(case, [mon.SPY_CTRL, mon.SPY_STATUS])
+
+    # a capture that meets a stop goes on with the slots after the next start
+    index = len(captures)
+    case.notes.append(f"capture {index}: immediate, input links from 12, across a restart")
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    case.slot(gen.moderate(rng), fc=1, comment=f"capture {index}")
+    for _ in range(5):
+        case.slot(gen.moderate(rng))
+    slot = case.slot(gen.moderate(rng), comment="arm")
+    case.apb_write(slot, 0, mon.SPY_CTRL, spy_control(0, 1, 12), err=0)
+    for _ in range(3):
+        case.slot(gen.moderate(rng))
+    stop(case, gen.moderate(rng))
+    read_all(case, [mon.SPY_STATUS])
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    case.slot(gen.moderate(rng), fc=1, comment="capture goes on")
+    for number in range(12):
+        slot = case.slot(gen.moderate(rng))
+        if number % 2:
+            case.apb_read(slot, 0, mon.SPY_STATUS)
+    stop(case, gen.moderate(rng))
+    read_all(case, [mon.SPY_CTRL, mon.SPY_STATUS, regs.IRQ_STATUS])
+    read_all(case, [mon.SPY_DATA + 4 * index for index in range(mon.SPY_WORDS)])
+    case.stim.end(24)
+    return done(case)
+
+
+# pattern injection
+
+def random_pattern(rng):
+    """Payload words of small tower codes, so the pattern makes candidates and jets."""
+    em = traffic.noise(rng, traffic.empty(), 0.6, top=6)
+    for _ in range(12):
+        traffic.shower(rng, em, int(rng.integers(geo.HALO, geo.ROWS - geo.HALO)),
+                       int(rng.integers(geo.HALO, geo.COLS - geo.HALO)),
+                       float(rng.uniform(8, 300)), (0, 1))
+    traffic.jet(rng, em, int(rng.integers(4, 14)), int(rng.integers(4, 14)), 4,
+                float(rng.uniform(20, 100)))
+    return geo.pack_links(em)
+
+
+@test
+def monitor_inject():
+    gen = helpers()
+    case = new_case("monitor_inject", 105)
+    rng = case.rng
+    settings = gen.menu_settings(rng)
+    settings[regs.link_mask(0)] = 1 << 9
+    settings[regs.READOUT] = 1 << 16 | 8
+    case.start(settings)
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    case.notes.append("link 9 is masked and link 22 sends no frames, both are injected; "
+                      "readout latency 8, so the accept of block s reads crossing s - 8")
+    silent = [link for link in ALL_LINKS if link != 22]
+
+    def write_pattern(words):
+        for word in range(8):
+            for link in range(geo.LINKS):
+                case.stim.write(mon.pattern(word, link), int(words[link, word]))
+
+    # every link injected on every crossing
+    words = random_pattern(rng)
+    write_pattern(words)
+    case.stim.write(mon.inject_select(0), 0xFFFF_FFFF)
+    case.stim.write(mon.inject_select(1), 0xF)
+    case.stim.write(mon.INJECT_CTRL, mon.INJECT_ENABLE | mon.INJECT_EVERY)
+    read_all(case, [mon.INJECT_CTRL, mon.inject_select(0), mon.inject_select(1),
+                    mon.pattern(0, 0), mon.pattern(7, 35)])
+    for number in range(24):
+        slot = case.slot(gen.moderate(rng), fc=1 if number == 0 else 0, links=silent)
+        if number == 3:
+            case.frame(slot, 4).crcxor = 0x0001
+        if number == 5:
+            case.apb_write(slot, 0, mon.pattern(2, 17), 0x1234_5678, err=1)
+        elif number == 7:
+            case.apb_read(slot, 0, mon.pattern(2, 17))
+        elif number == 9:
+            case.apb_read(slot, 0, mon.link_down_count(22))
+        elif number == 11:
+            case.apb_read(slot, 0, mon.link_status(22))
+        elif number == 13:
+            case.apb_read(slot, 0, mon.link_status(9))
+        elif number == 15:
+            case.apb_read(slot, 0, mon.link_crc_count(4))
+        if number >= 8 and number % 3 == 0:
+            slot.fc |= ACCEPT
+
+    # disabled: a pattern write is refused up to t(N) + 28 of the last injected crossing
+    slot = case.slot(gen.moderate(rng), links=silent, comment="injection disabled")
+    case.apb_write(slot, 0, mon.INJECT_CTRL, 0, err=0)
+    slot = case.slot(gen.moderate(rng), links=silent)
+    case.apb_write(slot, 0, mon.pattern(0, 0), 0x0101_0101, err=1)
+    for _ in range(2):
+        case.slot(gen.moderate(rng), links=silent)
+    slot = case.slot(gen.moderate(rng), links=silent)
+    case.apb_write(slot, 0, mon.pattern(0, 0), 0x0202_0202, err=0)
+    slot = case.slot(gen.moderate(rng), links=silent)
+    case.apb_read(slot, 0, mon.pattern(0, 0))
+    for number in range(7):
+        case.slot(gen.moderate(rng), links=silent, fc=ACCEPT if number % 3 == 0 else 0)
+    stop(case, gen.moderate(rng), links=silent)
+
+    # injection on test-pulse crossings only, half of the links
+    words = random_pattern(rng)
+    write_pattern(words)
+    case.stim.write(mon.inject_select(0), 0x5555_5555)
+    case.stim.write(mon.inject_select(1), 0x5)
+    case.stim.write(mon.INJECT_CTRL, mon.INJECT_ENABLE)
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    for number in range(30):
+        fc = 1 if number == 0 else (TEST_PULSE if number % 5 == 2 else 0)
+        if number >= 10 and number % 5 == 0:
+            fc |= ACCEPT
+        slot = case.slot(gen.moderate(rng), fc=fc, links=silent)
+        if number == 14:
+            case.apb_write(slot, 0, mon.pattern(5, 30), 0xFFFF_FFFF, err=1)
+        elif number == 16:
+            case.apb_read(slot, 0, mon.pattern(5, 30))
+
+    # enabled by a write in mid-crossing, every crossing from the next one, and the selection
+    # changed in mid-crossing
+    slot = case.slot(gen.moderate(rng), links=silent, comment="enable in mid-crossing")
+    case.apb_write(slot, 1, mon.INJECT_CTRL, mon.INJECT_ENABLE | mon.INJECT_EVERY, err=0)
+    for number in range(12):
+        slot = case.slot(gen.moderate(rng), links=silent, fc=ACCEPT if number == 9 else 0)
+        if number == 2:
+            case.apb_read(slot, 0, mon.INJECT_CTRL)
+        elif number == 5:
+            case.apb_write(slot, 1, mon.inject_select(0), 0x0F0F_0F0F, err=0)
+        elif number == 7:
+            case.apb_read(slot, 0, mon.inject_select(0))
+    slot = case.slot(gen.moderate(rng), links=silent)
+    case.apb_write(slot, 1, mon.INJECT_CTRL, 0, err=0)
+    for number in range(10):
+        case.slot(gen.moderate(rng), links=silent, fc=ACCEPT if number == 1 else 0)
+    case.finish(gen.moderate(rng), links=silent,
+                reads=[mon.INJECT_CTRL, mon.pattern(5, 30), mon.link_down_count(22),
+                       mon.link_crc_count(4), mon.link_status(9)])
+    return done(case)
+
+
+# reset
+
+@test
+def monitor_reset():
+    gen = helpers()
+    case = new_case("monitor_reset", 106)
+    rng = case.rng
+    case.start(gen.menu_settings(rng))
+    case.stim.write(mon.HOT_CTRL, 2 << 16 | 4)
+    case.stim.write(mon.pattern(3, 12), 0xCAFE_0001)
+    case.stim.write(mon.inject_select(1), 0x3)
+    case.stim.write(mon.SPY_CTRL, spy_control(3, 1, 17))
+    case.stim.write(regs.IRQ_ENABLE, 0xFF)
+    read_all(case, [mon.HOT_CTRL, mon.pattern(3, 12), mon.SPY_CTRL, mon.SPY_STATUS])
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    polls = [mon.link_crc_count(5), mon.link_bcid_count(6), mon.link_down_count(33),
+             mon.eg_rate(1), mon.JET_RATE, mon.OCCUPANCY]
+    polls += [mon.hot_map(word) for word in range(mon.MAP_WORDS)]
+
+    # read-only and unmapped writes are refused
+    writes = {4: (mon.link_status(2), 0xFFFF), 8: (mon.spy_data(3, 4, 1), 1),
+              12: (mon.SPY_STATUS, 3), 16: (0x1418, 5)}
+    unmapped = (0x1240, 0x1418, 0x141C, 0x1424, 0x1524, 0x1534, 0x1608, 0x1708, 0x180C, 0x2900,
+                0x4480, 0x7FFC)
+
+    def traffic_run(count, comment):
+        for number in range(count):
+            slot = case.slot(gen.moderate(rng), fc=1 if number == 0 else 0,
+                             links=[link for link in ALL_LINKS if link != 33],
+                             comment=comment if number == 0 else "")
+            if number % 4 == 1:
+                case.frame(slot, 5).crcxor = 0x0010
+            if number % 4 == 2:
+                case.frame(slot, 6).bcid ^= 0x100
+            if number in writes:
+                address, value = writes[number]
+                case.apb_write(slot, 0, address, value, err=1)
+            elif number % 2 == 0:
+                case.apb_read(slot, 0, polls[number // 2 % len(polls)])
+
+    traffic_run(30, "traffic before the reset")
+
+    # reset in mid-traffic, then a monitoring read in the first cycle after it
+    slot = case.slot(gen.moderate(rng), links=[link for link in ALL_LINKS if case.skew[link] == 0],
+                     comment="last block before reset")
+    case.stim.reset(5)
+    case.stim.read(mon.link_crc_count(5))
+    read_all(case, every_register())
+    read_all(case, [mon.pattern(3, 12), regs.IRQ_STATUS])
+    read_all(case, unmapped)
+
+    # the chip runs again after the reset
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    traffic_run(20, "traffic after the reset")
+    slot = case.slot(gen.moderate(rng), links=[link for link in ALL_LINKS if case.skew[link] == 0],
+                     comment="last block before the second reset")
+    case.stim.reset(3)
+
+    # crossing-zero and a monitoring read in the first cycle after the reset
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    slot = case.slot(gen.moderate(rng), fc=1, comment="first cycle after reset")
+    case.apb_read(slot, 0, mon.link_down_count(33))
+    slot = case.slot(gen.moderate(rng))
+    case.apb_read(slot, 1, mon.HOT_CTRL)
+    for number in range(10):
+        case.slot(gen.moderate(rng))
+    case.finish(gen.moderate(rng), reads=every_register())
+    return done(case)

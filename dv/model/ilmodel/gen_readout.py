@@ -1,0 +1,435 @@
+import os
+from pathlib import Path
+
+import numpy as np
+
+from . import geometry as geo
+from . import regs
+from . import traffic
+from .case import ALL_LINKS, Case
+from .chip import ModelError
+from .readout import (RO_ACCEPT_COUNT, RO_DROP_COUNT, RO_WATERMARK, RO_WINDOW_ERROR_COUNT,
+                      Library, LibrarySlot, Readout, ReadoutModel, Ready, render)
+
+READOUT_TESTS = {}
+
+ACCEPT = 4
+ACCEPT_GAP = 40
+LIBRARY_SIZE = 512
+ORBIT = 3564
+THROTTLE_PERCENT = 1
+CI_CROSSINGS = 10_000
+
+# a record is at most seven beats and 64 beats of codes
+RECORD_BEATS = 7 + 64
+READ_BACK = (RO_ACCEPT_COUNT, RO_DROP_COUNT, RO_WINDOW_ERROR_COUNT, RO_WATERMARK,
+             regs.IRQ_STATUS)
+
+
+def test(function):
+    READOUT_TESTS[function.__name__] = function
+    return function
+
+
+def readout_value(latency, window):
+    return (window & 0x3) << 16 | (latency & 0x1FF)
+
+
+def crossings_wanted():
+    """Run length: READOUT_CROSSINGS from the environment, the CI length otherwise."""
+    text = os.environ.get("READOUT_CROSSINGS", "")
+    return int(text) if text else CI_CROSSINGS
+
+
+class ReadoutCase(Case):
+    """A test case with the readout in the model and the stream lines in expect.txt."""
+
+    def __init__(self, name, seed, ready, library=None, throttle=None):
+        super().__init__(name, seed)
+        self.readout = Readout(ready)
+        self.library = library
+        self.throttle = throttle
+
+    def use(self, number, fc=0, comment=""):
+        """A slot block whose frames are library crossing `number` at the library skews."""
+        slot = LibrarySlot(fc=fc, comment=comment)
+        self.stim.add(slot)
+        self.bcid = 0 if fc & 1 else (self.bcid + 1) % 4096
+        slot.use = number
+        slot.bcid = self.bcid
+        return slot
+
+    def commit_window(self, slot, latency, window, phase=1):
+        """READOUT written and a commit requested in one block, for a resync later."""
+        self.apb_write(slot, phase, regs.READOUT, readout_value(latency, window), err=0)
+        self.apb_write(slot, phase + 2, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
+
+    def drain_cycles(self, accepts, pattern):
+        """Idle cycles after the slot stops, enough for the events still held to leave."""
+        held = min(sum(1 + RECORD_BEATS * window for window in accepts),
+                   4 * geo.DERAND_EVENTS * (1 + RECORD_BEATS))
+        factor = {"always": 1, "random": 3, "stall": 20}[pattern]
+        return 200 + factor * held
+
+    def close(self, raw=None, links=ALL_LINKS, accepts=(), use=None):
+        """Last crossing with a restart, six drain slots, the stream drained, reads, end."""
+        if use is not None:
+            slot = self.use(use, comment="last crossing, restart")
+        else:
+            slot = self.slot(raw, links=links, comment="last crossing, restart")
+        self.apb_write(slot, 2, regs.CTRL, regs.CTRL_RESTART, err=0)
+        for _ in range(6):
+            self.idle_slot(comment="drain")
+        self.stim.idle(self.drain_cycles(accepts, self.readout.ready.pattern))
+        for address in READ_BACK:
+            self.stim.read(address)
+        self.stim.end(24)
+
+    def run(self):
+        self.model = ReadoutModel(self.stim, self.readout, self.library).run()
+        for access, err in self.intents:
+            if access.err != err:
+                raise ModelError(f"{self.name}: the write of {regs.name(access.addr)} at cycle "
+                                 f"{access.access} was meant to give pslverr {err}, the model "
+                                 f"gives {access.err}")
+        return self.model
+
+    def write(self, folder):
+        folder = Path(folder)
+        folder.mkdir(parents=True, exist_ok=True)
+        if self.model is None:
+            self.run()
+        header = [f"# test {self.name}, seed {self.seed}, written by ilmodel.gen"]
+        (folder / "stim.txt").write_text("\n".join(header) + "\n"
+                                         + render(self.stim, self.library))
+        lines = header + [f"note {self.name}: {len(self.model.crossings)} crossings"]
+        lines += [f"note {text}" for text in self.notes]
+        lines.append(f"note {self.readout.summary()}")
+        lines += self.model.obj_lines()
+        lines += self.readout.lines()
+        if self.throttle is not None:
+            lines.append(f"throttle {self.throttle}")
+        (folder / "expect.txt").write_text("\n".join(lines) + "\n")
+
+
+def accept_gaps(rng, count):
+    """Gaps of at least three slots with a mean of ACCEPT_GAP, from a geometric distribution."""
+    return 2 + rng.geometric(1 / (ACCEPT_GAP - 2), count)
+
+
+def full_core(rng, raw):
+    """Every core tower nonzero: empty core towers get a small EM or HAD code."""
+    core = raw[geo.HALO:geo.HALO + geo.CORE, geo.HALO:geo.HALO + geo.CORE]
+    empty = core == 0
+    em = rng.integers(1, 4, core.shape)
+    had = rng.integers(0, 3, core.shape)
+    core[empty] = (had[empty] << 8 | em[empty]).astype(np.uint32)
+    return raw
+
+
+def acceptance(name, seed, full_occupancy):
+    """The acceptance run: Poisson accepts, W of 1 to 3 by commits, library physics crossings."""
+    # gen imports this module for its test table, so its generators are imported at run time
+    from . import gen
+
+    crossings = crossings_wanted()
+    # at full occupancy and W = 3 a sink ready half of the time takes fewer beats than the
+    # accepts bring, so that run has a sink that is always ready
+    ready = Ready("always" if full_occupancy else "random", 0, 0)
+    rng = np.random.default_rng(seed)
+    library = Library(np.arange(geo.LINKS) % (geo.MAX_SKEW + 1))
+    case = ReadoutCase(name, seed, ready, library,
+                       throttle=None if full_occupancy else THROTTLE_PERCENT)
+    case.rng = rng
+    for number in range(LIBRARY_SIZE):
+        raw = gen.physics_crossing(rng, number)
+        library.add(full_core(rng, raw) if full_occupancy else raw)
+
+    latency = 100
+    settings = gen.menu_settings(rng)
+    settings[regs.READOUT] = readout_value(latency, 1)
+    case.start(settings)
+    case.skew = library.skew
+
+    # W steps through 1, 2, 3 and back, one commit per step
+    steps = 12
+    changes = {int(block): 1 + (index + 1) % 3 for index, block in
+               enumerate(np.linspace(crossings // steps, crossings - 200, steps - 1))}
+    resyncs = {}
+    gaps = iter(accept_gaps(rng, crossings))
+    next_accept = latency + 4
+    accepts = []
+    for number in range(crossings):
+        fc = 1 if number % ORBIT == 0 else 0
+        if number == next_accept:
+            fc |= ACCEPT
+            next_accept += int(next(gaps))
+        if number in resyncs:
+            fc |= 2
+        slot = case.use(int(rng.integers(0, LIBRARY_SIZE)), fc=fc)
+        if number in changes:
+            case.commit_window(slot, latency, changes[number])
+            resyncs[number + 2] = changes[number]
+        if fc & ACCEPT:
+            accepts.append(3)
+    case.notes.append(f"{crossings} crossings from a library of {LIBRARY_SIZE}, accepts every "
+                      f"{ACCEPT_GAP} crossings on average and at least 3 apart, L {latency}, "
+                      f"W 1 to 3 by commits, ready {ready.pattern}")
+    case.close(use=int(rng.integers(0, LIBRARY_SIZE)), accepts=accepts)
+    return case
+
+
+@test
+def readout():
+    return acceptance("readout", 101, full_occupancy=False)
+
+
+@test
+def readout_full_occupancy():
+    return acceptance("readout_full_occupancy", 102, full_occupancy=True)
+
+
+def traffic_slot(case, rng, fc=0, comment=""):
+    from . import gen
+    return case.slot(gen.moderate(rng), fc=fc, comment=comment)
+
+
+class Plan:
+    """Accepts and commits of a short test, placed by slot count from the crossing-zero."""
+
+    def __init__(self, case, rng):
+        self.case = case
+        self.rng = rng
+        self.accepts = []
+        self.count = 0
+
+    def run_to(self, count, accept_every=None, first=None):
+        """Crossings up to slot count `count`, with accepts every few slots from `first`."""
+        while self.count < count:
+            fc = 0
+            if accept_every and self.count >= first and (self.count - first) % accept_every == 0:
+                fc |= ACCEPT
+            self.crossing(fc)
+
+    def crossing(self, fc=0, comment=""):
+        slot = traffic_slot(self.case, self.rng, fc=fc, comment=comment)
+        if fc & ACCEPT:
+            self.accepts.append(3)
+        self.count += 1
+        return slot
+
+    def commit(self, latency, window, comment=""):
+        """READOUT written and committed by a resync in the next slot, in force from the one
+        after."""
+        slot = self.crossing(comment=comment or f"READOUT L {latency} W {window}")
+        self.case.commit_window(slot, latency, window)
+        self.crossing(fc=2, comment="resync")
+
+
+@test
+def readout_orbit():
+    from . import gen
+
+    case = ReadoutCase("readout_orbit", 103, Ready("random", 0, 0))
+    rng = case.rng
+    settings = gen.menu_settings(rng)
+    settings[regs.READOUT] = readout_value(10, 3)
+    case.start(settings)
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    plan = Plan(case, rng)
+
+    # accepts right after the start: windows before it are in error
+    plan.crossing(fc=1 | ACCEPT, comment="crossing-zero and accept, window before the start")
+    plan.run_to(3)
+    plan.crossing(fc=ACCEPT, comment="window before the start")
+    plan.run_to(9)
+    plan.crossing(fc=ACCEPT, comment="window from slot -1 to 1")
+    plan.run_to(12)
+    plan.crossing(fc=ACCEPT, comment="window from slot 2 to 4")
+    plan.run_to(30, accept_every=6, first=15)
+
+    # orbits of 25, 7 and 7 crossings, accepts within L crossings after each reload
+    zeros = (30, 55, 62, 69)
+    while plan.count < 90:
+        fc = 1 if plan.count in zeros else 0
+        if plan.count in (32, 36, 40, 57, 60, 64, 67, 71, 74, 77):
+            fc |= ACCEPT
+        plan.crossing(fc=fc, comment="crossing-zero" if fc & 1 else "")
+    case.notes.append("crossing-zeros at slots " + " ".join(map(str, zeros)))
+
+    # window edges: s - x from 4 to 480 is in range
+    for latency, window in ((4, 1), (5, 2), (4, 2), (3, 1)):
+        plan.commit(latency, window)
+        plan.run_to(plan.count + 4)
+        plan.crossing(fc=ACCEPT, comment=f"accept with L {latency} W {window}")
+        plan.run_to(plan.count + 3)
+    plan.commit(10, 3)
+    plan.run_to(485, accept_every=40, first=plan.count + 2)
+    for latency, window in ((480, 1), (480, 2), (481, 1), (479, 2)):
+        plan.commit(latency, window)
+        plan.run_to(plan.count + 4)
+        plan.crossing(fc=ACCEPT, comment=f"accept with L {latency} W {window}")
+        plan.run_to(plan.count + 3)
+
+    # restart: accepts in the drain read their windows, windows into drain slots are in error
+    plan.commit(6, 3)
+    plan.run_to(plan.count + 10)
+    slot = plan.crossing(comment="restart")
+    case.apb_write(slot, 3, regs.CTRL, regs.CTRL_RESTART, err=0)
+    case.idle_slot(fc=ACCEPT, comment="drain 1, accept, window before the restart")
+    case.idle_slot(comment="drain 2")
+    case.idle_slot(comment="drain 3")
+    case.idle_slot(fc=ACCEPT, comment="drain 4, accept, window ends at the restart slot")
+    case.idle_slot(comment="drain 5")
+    case.idle_slot(comment="drain 6")
+    case.idle_slot(comment="stop, waiting")
+    case.idle_slot(comment="waiting")
+    plan.accepts += [3, 3]
+    restart = plan.count + 6
+    plan.count = restart
+    plan.crossing(fc=1 | ACCEPT, comment="crossing-zero and accept after the restart")
+    plan.run_to(restart + 3)
+    plan.crossing(fc=ACCEPT, comment="window in the drain")
+    plan.run_to(restart + 6)
+    plan.crossing(fc=ACCEPT, comment="window from the new crossing-zero")
+    plan.run_to(restart + 30, accept_every=5, first=restart + 10)
+    plan.accepts += [3] * 3
+    case.close(gen.moderate(rng), accepts=plan.accepts)
+    return case
+
+
+def mark_links(raw, links):
+    """A nonzero tower in every payload word of the given links, so their zeroing shows."""
+    for link in links:
+        for word in range(1, 9):
+            row, column = geo.link_rows(link)[0], geo.link_column(link, word)
+            if column < geo.COLS and raw[row, column] == 0:
+                raw[row, column] = traffic.tower(1, 1)
+    return raw
+
+
+@test
+def readout_links():
+    from . import gen
+
+    case = ReadoutCase("readout_links", 104, Ready("always", 0, 0))
+    rng = case.rng
+    settings = gen.menu_settings(rng)
+    settings[regs.READOUT] = readout_value(6, 3)
+    settings[regs.link_mask(1)] = 1 << (35 - 32)
+    case.start(settings)
+    case.skew = np.arange(geo.LINKS) % (geo.MAX_SKEW + 1)
+    case.notes.append("link L has skew L mod 9, link 35 masked from the start, accepts every "
+                      "9 slots from slot 8 with L 6 and W 3 read slots 2, 3 and 4 of every 9")
+
+    # links 2, 5, 15, 27 and 33 carry core rows, and their faults fall in read slots
+    total = 150
+    zeros = (0, 40, 80, 120)
+    faults = {}
+
+    def at(number, action):
+        faults.setdefault(number, []).append(action)
+
+    def crc_error(link):
+        return lambda slot: setattr(case.frame(slot, link), "crcxor", 0x1021)
+
+    def bcid_error(link):
+        return lambda slot: setattr(case.frame(slot, link), "bcid", case.frame(slot, link).bcid ^ 4)
+
+    for number in (11, 12, 30, 57, 93):
+        at(number, crc_error(2))
+    for number in (13, 31, 58, 94):
+        at(number, bcid_error(15))
+    at(39, crc_error(27))
+    at(39, bcid_error(27))
+
+    # link 33 breaks in mid-frame, is silent and comes back at the crossing-zero of slot 80
+    at(47, lambda slot: setattr(case.frame(slot, 33), "gaps", (4, 5)))
+    for number in range(48, 80):
+        at(number, lambda slot: case.drop(slot, 33))
+
+    # link 5 masked and link 35 unmasked by a commit, link 35 is down until slot 120
+    def mask_change(slot):
+        case.apb_write(slot, 1, regs.link_mask(0), 1 << 5, err=0)
+        case.apb_write(slot, 3, regs.link_mask(1), 0, err=0)
+        case.apb_write(slot, 5, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
+    at(96, mask_change)
+
+    accepts = []
+    for number in range(total):
+        fc = (1 if number in zeros else 0) | (2 if number == 98 else 0)
+        if number >= 8 and (number - 8) % 9 == 0:
+            fc |= ACCEPT
+            accepts.append(3)
+        raw = mark_links(gen.moderate(rng), (2, 5, 15, 27, 33, 35))
+        slot = case.slot(raw, fc=fc, comment="crossing-zero" if fc & 1 else "")
+        for action in faults.get(number, ()):
+            action(slot)
+    case.close(gen.moderate(rng), accepts=accepts)
+    return case
+
+
+@test
+def readout_resync():
+    from . import gen
+
+    # the stream is held until block 120, which is slot count 120 after the crossing-zero
+    case = ReadoutCase("readout_resync", 105, Ready("always", 120, 0))
+    rng = case.rng
+    settings = gen.menu_settings(rng)
+    settings[regs.READOUT] = readout_value(20, 2)
+    case.start(settings)
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    plan = Plan(case, rng)
+
+    # occupancy after the accepts: 10 at W 2 (the last in the resync slot), 25 at W 3, 30 at
+    # W 0 read as 1, 63 at W 3, then a W 3 event is dropped, a W 1 event fits exactly and the
+    # next W 1 event is dropped
+    commits = {40: (12, 3), 57: (8, 0), 72: (30, 3), 108: (5, 1)}
+    accepts = {29, 32, 35, 38, 41, 44, 47, 50, 53, 56, 59, 62, 65, 68, 71, 107, 110, 113, 300}
+    accepts |= set(range(74, 105, 3))
+    while plan.count < 310:
+        count = plan.count
+        fc = ACCEPT if count in accepts else 0
+        if count == 0:
+            fc |= 1
+        if count - 1 in commits:
+            fc |= 2
+        slot = plan.crossing(fc=fc, comment="resync" if fc & 2 else "")
+        if count in commits:
+            case.commit_window(slot, *commits[count])
+    case.notes.append("commits of READOUT with accepts held in the derandomizer, an accept in "
+                      "the slot of the resync, W 0, a full derandomizer, stream held until "
+                      f"block {case.readout.ready.block}")
+    case.close(gen.moderate(rng), accepts=plan.accepts)
+    return case
+
+
+@test
+def readout_reset():
+    from . import gen
+
+    # ten beats before the reset, so it comes in the middle of the first event
+    case = ReadoutCase("readout_reset", 106, Ready("always", 61, 10))
+    rng = case.rng
+    settings = gen.menu_settings(rng)
+    settings[regs.READOUT] = readout_value(10, 3)
+    case.start(settings)
+    plan = Plan(case, rng)
+    plan.crossing(fc=1, comment="crossing-zero")
+    plan.run_to(25, accept_every=3, first=15)
+    plan.run_to(60)
+    case.stim.reset(5)
+    case.notes.append("reset with three events held and the stream stalled after ten beats")
+
+    # crossing-zero, accept and an APB setup phase in the first cycle after reset, and the
+    # window committed again since reset restored READOUT
+    plan.count = 0
+    slot = plan.crossing(fc=1 | ACCEPT, comment="first cycle after reset")
+    case.apb_read(slot, 0, regs.ID, regs.CHIP_ID, 0)
+    case.apb_read(slot, 2, regs.STATUS, regs.STATUS_RUNNING, 0)
+    plan.run_to(3)
+    plan.commit(10, 3)
+    plan.run_to(40, accept_every=4, first=16)
+    case.close(gen.moderate(rng), accepts=plan.accepts)
+    return case
