@@ -62,7 +62,9 @@ Derived sizes: the link count is ``LINKS = 3 * ROWS / 2`` (36), the core is
 and jet positions (64) and ``(ROWS/2) * (COLS/2)`` geometry-mask groups (144).
 The reduced build has one region and one jet position. In the reduced build
 planes 1 and 2 exist and the plane-enable bits and region codes of planes 3 to 6
-are unused.
+are unused. Every control and shadow register exists in both builds and reads
+back as written, and the settings of rows, columns, links, groups and planes
+that the reduced build does not have are unused.
 
 Ports
 -----
@@ -534,6 +536,10 @@ below, that fires in the winning plane and assigns into the region is used:
 5. T(ηa, φa + 1), through B1 or C1
 6. T(ηa + 1, φa + 1), through its B1
 
+With the evaluation function above, no two of these templates fire in one
+plane and both assign into the region, so at most one of them qualifies and the
+order never has to decide. The order is the rule wherever it could.
+
 A region with code 0 or 7 has cluster ET 0 and no saturation flag. No two
 planes can give an E-flag to the same region in one crossing (plane
 exclusivity), because a tower that is E in one plane is neither Q nor E in every
@@ -920,7 +926,7 @@ Every control and shadow register access completes in its first access-phase
 cycle: ``pready`` is high in the access phase (``psel`` and ``penable`` high)
 unless ``rst`` is high in that cycle. An access held in its access phase through
 a reset completes in the first cycle after the reset. Accesses to the readout
-and monitoring ranges take at least one wait state. ``pslverr`` and ``prdata``
+and monitoring ranges take at least one wait state and at most seven. ``pslverr`` and ``prdata``
 are valid in the cycle in which ``pready`` is high and are 0 otherwise, except
 in a cycle in which ``rst`` is high, where they are undefined. A read
 returns the value the register holds in the cycle of the completing access
@@ -937,8 +943,9 @@ is not good are stored as 0. Injected links are stored with their pattern.
 An accept sampled at t(s) reads the window of slots s − L to s − L + W − 1,
 where L and W come from ``READOUT`` of the bank of slot s and W = 0 is read as
 1. The window is in error when any of its slots x does not satisfy
-4 ≤ s − x ≤ U, or did not carry a crossing (before the slot started, while
-draining or waiting). U is ``PIPE_DEPTH`` − 32 (480), or 4 where
+4 ≤ s − x ≤ U, or did not carry a crossing (a slot index before the first start
+after reset, or a draining slot). Slots of crossings before a restart keep
+their indices and stay readable. U is ``PIPE_DEPTH`` − 32 (480), or 4 where
 ``PIPE_DEPTH`` is below 64, as in the reduced build. An accept is sampled like
 every fast command, at phase 0 while the slot runs or drains, so accepts in the
 slots of a restart drain read their windows as usual.
@@ -955,7 +962,8 @@ sampled until the cycle after its last beat is transferred. An accept sampled
 at t(s) whose event does not fit beside the occupancy of cycle t(s) is
 dropped: it is counted in ``RO_DROP_COUNT``, raises
 ``IRQ_STATUS.DERAND_OVERFLOW``, and the next event sent has its dropped flag
-set. Stored events are never overwritten.
+set. A dropped accept counts only as a drop, also when its window is in
+error. Stored events are never overwritten.
 
 ``throttle`` follows the occupancy with the marks H and Lw of
 ``RO_WATERMARK``. It is high in the cycle after one in which the occupancy is
@@ -986,7 +994,7 @@ Beats have no fixed timing. One beat is transferred in every cycle in which
    * - 54
      - one or more earlier events dropped since the previous event sent
    * - 53:52
-     - W
+     - W as read (1 to 3)
    * - 47:32
      - accept slot index s
    * - 23:0
@@ -1013,7 +1021,10 @@ Each slot of the window then gives one record, in increasing slot order:
        m-th of a beat in bits 16m + 15 to 16m, unused lanes 0
 
 Fields not listed are 0. A lost record carries the slot index of its window
-slot and crossing number 0. ``m_axis_tdata`` and ``m_axis_tlast`` are held
+slot and crossing number 0. The reduced build keeps every beat in place: the
+statuses of links that do not exist, and bitmap bits of towers that do not
+exist, are 0, and the core tower index is t = CORE(η − HALO) + (φ − HALO).
+``m_axis_tdata`` and ``m_axis_tlast`` are held
 while ``m_axis_tvalid`` is high and ``m_axis_tready`` is low.
 
 A reset discards every pending accept and held event. ``m_axis_tvalid`` is low
@@ -1073,8 +1084,10 @@ injection, which software enables.
 
 Every crossing N is released by the link receivers at t(N) + 20, with the
 status of every link (see `Link alignment and status`_) and its raw tower
-codes. A link counter, ``LINK_STATUS``, the hot-tower counts, ``OCCUPANCY``
-and ``IRQ_STATUS.LINK_ERROR`` follow crossing N in one cycle from t(N) + 21 to
+codes. A link counter, ``LINK_STATUS`` and ``IRQ_STATUS.LINK_ERROR`` follow
+crossing N in one cycle from t(N) + 21 to t(N) + 26. ``HOT_MAP``,
+``OCCUPANCY`` and ``IRQ_STATUS.HOT_TOWER`` follow it in one cycle from
+t(N) + 21 to t(N) + 30, because its last core column is released at
 t(N) + 26. The rate counters and the self-check follow it in one cycle from
 t(N) + 41 to t(N) + 50. A read completing in the cycle of a change may return
 the old or the new value.
@@ -1111,11 +1124,13 @@ reaches ``WINDOW``, ``HOT_MAP`` is replaced: a tower is hot when its count,
 this crossing included, is at least ``HOT_CTRL.THRESHOLD`` and the threshold
 is not 0. The counts then clear. ``IRQ_STATUS.HOT_TOWER`` is set by an update
 that makes a tower hot that was not hot before. A window of 0 crossings never
-ends, and the map keeps its value.
+ends, and the map keeps its value. A crossing released before the cycle in
+which a ``HOT_CTRL`` write completes adds nothing to the new window.
 
 ``OCCUPANCY`` is the number of active core towers of the last released
-crossing that are not hot in the current map. It is a gauge and is not
-cleared by writes.
+crossing that are not hot in the current map. The crossing that ends a
+window is counted against the map before its update. ``OCCUPANCY`` is a gauge
+and is not cleared by writes.
 
 Self-check
 ~~~~~~~~~~
@@ -1157,8 +1172,11 @@ trigger:
 When slot k + 15 has been recorded, ``ARMED`` clears, ``DONE`` is set and
 ``IRQ_STATUS.SPY_DONE`` is set. Writing ``SPY_CTRL`` with bit 0 clear disarms
 the buffer and ends a capture in progress without ``DONE``. A write with bit 0
-set during a capture starts over with the new settings. While the slot is
-stopped or waiting no slot is recorded. ``SPY_DATA`` reads the recorded words
+set during a capture starts over with the new settings, and a write whose
+byte 0 is not written neither arms nor disarms the buffer. While the slot is
+stopped or waiting no slot is recorded, and a capture that meets a stop goes
+on with the slots after the next start, so slot k + q is the q-th slot to
+start after slot k. ``SPY_DATA`` reads the recorded words
 at any time, and words not yet recorded read what the buffer held before.
 
 Pattern injection
@@ -1277,7 +1295,8 @@ crossing N. Reads of ``PATTERN`` are always allowed.
 
 In the reduced build the link registers, ``INJECT_SELECT`` bits and
 ``PATTERN`` words exist for links 0 to ``LINKS`` − 1 (8) only, and the
-addresses of the others are unmapped. ``SPY_DATA`` and ``PATTERN`` are read
+addresses of the others are unmapped. ``INJECT_SELECT[1]`` stays mapped and
+reads 0 there. ``SPY_DATA`` and ``PATTERN`` are read
 with at least two wait states. ``SPY_CTRL`` bit 0 reads 1 while armed, so the
 register reads back as written until the capture ends.
 
