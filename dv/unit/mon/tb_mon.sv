@@ -123,6 +123,7 @@ module tb_mon
   int window_count;
   bit [FULL_CORE*FULL_CORE-1:0] hot_map;
   int expected_occupancy;
+  bit occupancy_known[int];
   bit [WORD_W-1:0] pattern_model[PAYLOAD_WORDS][FULL_LINKS];
   register_history inject_ctrl_history;
   register_history inject_select_history[2];
@@ -305,6 +306,7 @@ module tb_mon
       end
     end
     expected_occupancy = occupancy;
+    occupancy_known[occupancy] = 1'b1;
     if (hot_window == 0) begin
       return;
     end
@@ -992,6 +994,30 @@ module tb_mon
     if (map_updates < 8) begin
       report($sformatf("only %0d map updates", map_updates));
     end
+    // occupancy changes once per crossing, so a read never shows part of one
+    write_register(REG_HOT_CTRL, {16'd0, 16'd0});
+    activity = 50;
+    occupancy_known.delete();
+    occupancy_known[expected_occupancy] = 1'b1;
+    begin
+      bit [APB_DATA_W-1:0] values[$];
+      bit [APB_DATA_W-1:0] data;
+      bit error;
+      int ready_cycle;
+      start_slots();
+      repeat (80) begin
+        access(1'b0, REG_OCCUPANCY, '0, 4'hF, data, error, ready_cycle);
+        values.push_back(data);
+      end
+      stop_slots();
+      foreach (values[index]) begin
+        if (!occupancy_known.exists(int'(values[index]))) begin
+          report($sformatf("OCCUPANCY read %0d, which no whole crossing gave", values[index]));
+        end
+      end
+    end
+    check_hot_registers();
+
     always_active = '0;
     activity = 20;
     quiet_links = 1'b0;
