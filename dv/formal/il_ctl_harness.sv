@@ -50,6 +50,8 @@ module il_ctl_harness
   assign readout_bus.ready = 1'b1;
   assign readout_bus.read_data = '0;
   assign readout_bus.error = 1'b1;
+  assign mon_bus.irq_event = irq_event;
+  assign readout_bus.irq_event = '0;
 
   il_ctl u_dut (
       .clk        (clk),
@@ -65,7 +67,6 @@ module il_ctl_harness
       .pready     (pready),
       .prdata     (),
       .pslverr    (),
-      .irq_event  (irq_event),
       .irq        (),
       .slot       (slot.ctl),
       .cfg        (cfg.ctl),

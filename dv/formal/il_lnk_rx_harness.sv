@@ -29,6 +29,7 @@ module il_lnk_rx_harness
   il_reg_if mon_bus ();
   il_reg_if readout_bus ();
   il_inject_if #(.LINKS(LINKS)) inject ();
+  il_skew_if #(.LINKS(LINKS)) link_skew ();
   il_col_if #(
       .ROWS (ROWS),
       .LINKS(LINKS)
@@ -97,6 +98,8 @@ module il_lnk_rx_harness
   assign readout_bus.ready = 1'b1;
   assign readout_bus.read_data = '0;
   assign readout_bus.error = 1'b1;
+  assign mon_bus.irq_event = irq_event;
+  assign readout_bus.irq_event = '0;
   assign inject.pattern = '0;
   assign inject.select = '0;
 
@@ -117,7 +120,6 @@ module il_lnk_rx_harness
       .pready     (pready),
       .prdata     (),
       .pslverr    (),
-      .irq_event  (irq_event),
       .irq        (),
       .slot       (slot.ctl),
       .cfg        (cfg.ctl),
@@ -137,7 +139,8 @@ module il_lnk_rx_harness
       .slot      (slot.unit),
       .cfg       (cfg.unit),
       .inject    (inject.receiver),
-      .column    (column.source)
+      .column    (column.source),
+      .link_skew (link_skew.source)
   );
 
 endmodule
