@@ -35,7 +35,7 @@ readout-full:
 	  $(RUN_TESTS) --run-timeout 7200 --tests "top/readout top/readout_full_occupancy"
 
 formal:
-	bash scripts/formal.sh
+	JOBS=$(JOBS) bash scripts/formal.sh
 
 mutants:
 	@if [ ! -f scripts/mutants.py ]; then \
@@ -79,9 +79,15 @@ pnr:
 	bash syn/pnr.sh
 
 
+# the tests are built again with coverage in build/cov, and a failed test fails the target after the report
+COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt -f dv/coverage/cover.f
+
 coverage:
-	@echo "error: coverage is not set up"
-	@exit 1
+	@status=0; \
+	TEST_OUT=build/cov/test $(RUN_TESTS) --tests "$(TESTS)" --build-timeout 3600 --run-timeout 1200 \
+	  --verilator-flags "$(COVERAGE_FLAGS)" || status=1; \
+	$(PYTHON) scripts/coverage.py --tests build/cov/test --out build/coverage || status=1; \
+	exit $$status
 
 # every step runs so that one report shows all of them, the test line comes last
 ci:
@@ -93,8 +99,10 @@ ci:
 	  *test*) echo "mutants-ci: not run because make test failed"; failed="$$failed mutants-ci";; \
 	  *) $(MAKE) --no-print-directory mutants-ci || failed="$$failed mutants-ci";; \
 	esac; \
+	$(MAKE) --no-print-directory formal || failed="$$failed formal"; \
 	echo; \
 	if [ -n "$$failed" ]; then echo "ci failed:$$failed"; else echo "ci passed"; fi; \
+	if [ -f build/formal/summary.txt ]; then tail -n 1 build/formal/summary.txt; fi; \
 	if [ -f build/test/summary.txt ]; then tail -n 1 build/test/summary.txt; fi; \
 	[ -z "$$failed" ]
 

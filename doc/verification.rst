@@ -1283,3 +1283,96 @@ not built and counts as not hit.
 Verilator does not check the sequence operators ``or``, ``within`` and
 ``[->N]``, so every point is a single expression, with a state register in the
 cover module where a history is needed (``link_realigned``).
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make coverage JOBS=2`` with seed 1, in
+which all 40 tests of ``make test`` passed (15 unit testbench runs, 22
+top-level tests and 3 tests of the reduced top-level build).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines hit
+     - Lines
+     - Branches hit
+     - Branches
+   * - ctl
+     - 272 of 272
+     - 100.0%
+     - 128 of 128
+     - 100.0%
+   * - lnk_rx
+     - 183 of 190
+     - 96.3%
+     - 93 of 94
+     - 98.9%
+   * - twr_cal
+     - 139 of 139
+     - 100.0%
+     - 55 of 55
+     - 100.0%
+   * - eg_find
+     - 230 of 249
+     - 92.4%
+     - 75 of 77
+     - 97.4%
+   * - jet_find
+     - 118 of 124
+     - 95.2%
+     - 36 of 38
+     - 94.7%
+   * - esum
+     - 106 of 109
+     - 97.2%
+     - 42 of 42
+     - 100.0%
+   * - obj_sort
+     - 187 of 193
+     - 96.9%
+     - 73 of 76
+     - 96.1%
+   * - out_fmt
+     - 149 of 149
+     - 100.0%
+     - 51 of 51
+     - 100.0%
+   * - ro_buf
+     - 374 of 377
+     - 99.2%
+     - 169 of 176
+     - 96.0%
+   * - mon
+     - 396 of 402
+     - 98.5%
+     - 168 of 169
+     - 99.4%
+   * - lib
+     - 14 of 14
+     - 100.0%
+     - 9 of 10
+     - 90.0%
+   * - overall
+     - 2,168 of 2,218
+     - 97.7%
+     - 899 of 916
+     - 98.1%
+
+The exclusion removed 272 lines and 87 branches of the checker modules.
+``rtl/il_l1calo.sv``, the package and the interfaces hold no coverage point.
+
+Of the 50 lines not hit, 46 lie in constant functions, which are evaluated
+during elaboration and never run in simulation (in ``il_eg_find``,
+``il_jet_find``, ``il_esum``, ``il_lnk_rx``, ``il_obj_sort_list`` and
+``il_mon_spy``). The others are the ``default`` items of the complete state
+cases of ``il_lnk_rx_link`` and ``il_ro_buf_load`` and lines 46 and 49 of the
+function ``count_next`` of ``il_ro_buf_regs``, for which no cause has been
+found. The branches not hit include the three lost-record arms of
+``il_ro_buf_zs``. The full list is in ``build/coverage/missed.txt``.
+
+30 of the 31 cover points were hit. ``record_lost`` was not hit, because no
+test sends accepts close enough together for a window row to be overwritten
+before it is copied. The target therefore fails. The whole run took 881 s of
+wall time on the shared build machine, most of it in the Verilator builds.

@@ -4,36 +4,174 @@ set -euo pipefail
 export TMPDIR=/tmp
 
 out=build/formal
+jobs=${JOBS:-2}
+limit=${FORMAL_TIMEOUT:-3600}
 mkdir -p "$out"
+rm -f "$out/summary.txt" "$out/results.tsv"
+
 if [ $# -gt 0 ]; then
-  jobs=("$@")
+  files=("$@")
 else
   shopt -s nullglob
-  jobs=(dv/formal/*.sby)
+  files=(dv/formal/*.sby)
   shopt -u nullglob
 fi
-if [ ${#jobs[@]} -eq 0 ]; then
+if [ ${#files[@]} -eq 0 ]; then
   echo "error: no proofs found (dv/formal/*.sby)"
   exit 1
 fi
-
-passed=0
-failed=0
-for job in "${jobs[@]}"; do
-  name=$(basename "$job" .sby)
-  log=$out/$name.log
-
-  # every task must end in PASS, an unknown or an error counts as a failure
-  if sby -f --prefix "$out/$name" "$job" >"$log" 2>&1 &&
-    grep -q 'DONE (PASS' "$log" && ! grep 'DONE (' "$log" | grep -qv 'DONE (PASS'; then
-    passed=$((passed + 1))
-    echo "PASS $name"
-  else
-    failed=$((failed + 1))
-    result=$(grep -o 'DONE ([A-Z]*' "$log" | cut -c7- | sort -u | paste -sd, -)
-    echo "FAIL $name (${result:-no result}), see $log"
+for file in "${files[@]}"; do
+  if [ ! -f "$file" ]; then
+    echo "error: $file does not exist"
+    exit 1
   fi
 done
 
-echo "formal: $passed passed, $failed failed"
+missing=()
+for tool in sby yosys yosys-abc yosys-smtbmc timeout python3; do
+  command -v "$tool" >/dev/null 2>&1 || missing+=("$tool")
+done
+if [ ${#missing[@]} -gt 0 ]; then
+  echo "error: missing tools: ${missing[*]}"
+  exit 1
+fi
+
+# one line per task: file, name, task, mode, depth and the solvers its engines call
+plan=$(python3 - "${files[@]}" <<'EOF'
+import json, subprocess, sys
+from pathlib import Path
+
+SOLVERS = {"yices": "yices-smt2", "z3": "z3", "boolector": "boolector", "bitwuzla": "bitwuzla",
+           "cvc4": "cvc4", "cvc5": "cvc5", "mathsat": "mathsat", "pono": "pono", "btormc": "btormc",
+           "suprove": "suprove", "avy": "avy", "rIC3": "rIC3"}
+
+def options(file, task):
+    command = ["sby", "--dumpcfg", file] + ([task] if task else [])
+    text = subprocess.run(command, capture_output=True, text=True, check=True).stdout
+    section, found = "", {}
+    for line in text.splitlines():
+        line = line.strip()
+        if line.startswith("["):
+            section = line
+        elif section == "[options]" and line:
+            key, _, value = line.partition(" ")
+            found[key] = value.strip()
+    return found
+
+for file in sys.argv[1:]:
+    name = Path(file).stem
+    try:
+        info = json.loads(subprocess.run(["sby", "--dumptaskinfo", file], capture_output=True,
+                                         text=True, check=True).stdout)
+    except (subprocess.CalledProcessError, json.JSONDecodeError) as error:
+        sys.exit(f"error: sby cannot read {file}: {error}")
+    for task, entry in info.items():
+        found = options(file, task)
+        mode = found.get("mode", entry.get("mode", "?"))
+        depth = "unbounded" if mode in ("prove", "live") else found.get("depth", "20")
+        tools = set()
+        for engines in entry.get("engines", {}).values():
+            for engine in engines:
+                words = [word for word in engine if not word.startswith("-")]
+                if words[0] == "abc":
+                    tools.add("yosys-abc")
+                elif words[0] == "smtbmc":
+                    solver = next((word for word in words[1:] if word in SOLVERS), "yices")
+                    tools.update(("yosys-smtbmc", SOLVERS[solver]))
+                elif len(words) > 1 and words[1] in SOLVERS:
+                    tools.add(SOLVERS[words[1]])
+        print("\t".join([file, name, task or "-", mode, depth, " ".join(sorted(tools)) or "-"]))
+EOF
+) || {
+  echo "error: the proof files cannot be read"
+  exit 1
+}
+
+while IFS=$'\t' read -r file name task mode depth tools; do
+  [ "$tools" = "-" ] && continue
+  for tool in $tools; do
+    command -v "$tool" >/dev/null 2>&1 || missing+=("$tool ($name $task)")
+  done
+done <<<"$plan"
+if [ ${#missing[@]} -gt 0 ]; then
+  echo "error: missing solvers: ${missing[*]}"
+  exit 1
+fi
+
+# a task passes only with PASS in its status file, so a time-out, an unknown or a crash fails
+prove() {
+  local file=$1 name=$2 task=$3 mode=$4 depth=$5
+  local work=$out/$name log result seconds code=0 status
+  local arguments=("$file")
+  if [ "$task" != "-" ]; then
+    work=$out/${name}_$task
+    arguments+=("$task")
+  fi
+  log=$work.log
+  rm -f "$work.result"
+  seconds=$SECONDS
+  timeout -k 60 "$limit" sby -f -d "$work" "${arguments[@]}" >"$log" 2>&1 || code=$?
+  seconds=$((SECONDS - seconds))
+  status=$(cut -d' ' -f1 "$work/status" 2>/dev/null || true)
+  if [ "$code" -eq 124 ] || [ "$code" -eq 137 ]; then
+    result="FAIL time-out after $limit s"
+  elif [ "$status" = PASS ] && [ "$code" -eq 0 ]; then
+    result=PASS
+  else
+    result="FAIL status ${status:-missing}, exit code $code"
+  fi
+  if [ "$mode" = prove ]; then
+    line="$name $task ($mode, $depth, $seconds s)"
+  else
+    line="$name $task ($mode, depth $depth, $seconds s)"
+  fi
+  echo "$result" >"$work.result"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$name" "$task" "$mode" "$depth" "$seconds" "$result" >"$work.tsv"
+  if [ "$result" = PASS ]; then
+    echo "PASS $line"
+  else
+    echo "${result%% *} $line: ${result#FAIL }, see $log"
+  fi
+}
+
+# an interrupted run stops its tasks, each timeout passes the signal on to sby
+stop_tasks() {
+  for pid in $(jobs -p); do
+    pkill -TERM -P "$pid" 2>/dev/null || true
+  done
+  wait
+  echo "formal: interrupted"
+  exit 1
+}
+trap stop_tasks INT TERM
+
+echo "formal: $(wc -l <<<"$plan") tasks, $jobs at once, time limit $limit s per task"
+start=$SECONDS
+running=0
+while IFS=$'\t' read -r file name task mode depth tools; do
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n || true
+    running=$((running - 1))
+  fi
+  prove "$file" "$name" "$task" "$mode" "$depth" &
+  running=$((running + 1))
+done <<<"$plan"
+wait
+
+passed=0
+failed=0
+printf 'proof\ttask\tmode\tdepth\tseconds\tresult\n' >"$out/results.tsv"
+while IFS=$'\t' read -r file name task mode depth tools; do
+  work=$out/$name
+  [ "$task" != "-" ] && work=$out/${name}_$task
+  if [ -f "$work.tsv" ] && [ "$(cat "$work.result")" = PASS ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+  cat "$work.tsv" >>"$out/results.tsv" 2>/dev/null || printf '%s\t%s\t%s\t%s\t\tFAIL no result\n' \
+    "$name" "$task" "$mode" "$depth" >>"$out/results.tsv"
+done <<<"$plan"
+
+echo "formal: $passed passed, $failed failed in $((SECONDS - start)) s" | tee "$out/summary.txt"
 [ "$failed" -eq 0 ]
