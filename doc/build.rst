@@ -59,7 +59,8 @@ Targets
      - the testbench in ``dv/unit/<unit>`` alone
      - ``build/test``
    * - ``make formal``
-     - ``scripts/formal.sh``: SymbiYosys on every ``dv/formal/*.sby``
+     - ``scripts/formal.sh``: SymbiYosys on every task of every
+       ``dv/formal/*.sby``, ``JOBS`` tasks at a time
      - ``build/formal``
    * - ``make mutants``
      - ``scripts/mutants.py --outdir build/mutants``
@@ -71,9 +72,15 @@ Targets
    * - ``make synth``, ``make pnr``
      - ``syn/synth.sh`` and ``syn/pnr.sh``
      - set by the scripts
+   * - ``make power``
+     - ``syn/power.sh``: the tests ``power_low`` and ``power_full`` on the RTL
+       and on the netlist of ``make synth``, then OpenSTA power from the
+       netlist activity (``syn/README.rst``)
+     - ``build/power``
    * - ``make coverage``
-     - nothing yet, the target fails with a message
-     -
+     - the tests again, built with line, branch and cover-point coverage,
+       then ``scripts/coverage.py``
+     - ``build/cov/test``, ``build/coverage``
    * - ``make ci``
      - lint, test, elab and mutants-ci
      - as above
@@ -149,10 +156,17 @@ Discovery
      - one line of ``dv/tb/tests.list``, built from ``dv/tb/tb.f``
      - ``tb_l1calo``
      - ``+test=<test>``
+   * - ``top_reduced/<test>``
+     - one line of ``dv/tb/tests_reduced.list``, built from
+       ``dv/tb/tb_reduced.f``
+     - ``tb_l1calo``
+     - ``+test=<test>``
 
-``dv/tb/tests.list`` holds one test name per line. Blank lines and text after
-``#`` are ignored. Each testbench is built once, even when several tests use
-it.
+``dv/tb/tests.list`` and ``dv/tb/tests_reduced.list`` hold one test name per
+line. Blank lines and text after ``#`` are ignored. Each testbench is built
+once, even when several tests use it. The two top-level builds are the
+testbenches ``tb_l1calo`` and ``tb_l1calo_reduced``, and the cases of the
+reduced one are written with ``--geometry reduced``.
 
 Build and run
 ~~~~~~~~~~~~~
@@ -172,7 +186,8 @@ build. The testbenches are not part of ``make lint``.
 
 When ``gen.sh`` exists beside the testbench's command file
 (``dv/unit/<name>/gen.sh`` or ``dv/tb/gen.sh``), the runner first executes
-``bash <gen.sh> <name> <folder>`` from the repository root with
+``bash <gen.sh> <name> <folder>`` (followed by ``--geometry reduced`` for
+``top_reduced``) from the repository root with
 ``PYTHONPATH=dv/model``, so that the script can call ``python3 -m
 ilmodel.gen``, and then passes the folder to the simulation as
 ``+casedir=<folder>`` (an absolute path).
@@ -215,8 +230,9 @@ Results
 
    * - Path
      - Content
-   * - ``build/test/bin/<top module>/``
-     - Verilator output and ``build.log``
+   * - ``build/test/bin/<testbench>/``
+     - Verilator output and ``build.log`` (``tb_<unit>``, ``tb_<unit>_reduced``,
+       ``tb_l1calo`` or ``tb_l1calo_reduced``)
    * - ``build/test/<id>/``
      - ``run.log``, ``command``, and ``gen.log`` and ``cases/`` when the
        test has a generator
@@ -234,23 +250,91 @@ listed.
 Formal
 ------
 
-``make formal`` runs ``sby -f --prefix build/formal/<name> dv/formal/<name>.sby``
+``make formal`` takes every ``dv/formal/*.sby`` file, with no list to keep,
+and reads its tasks with ``sby --dumptaskinfo``. Each task runs on its own,
+``JOBS`` at a time, as
+
+.. code-block:: none
+
+   sby -f -d build/formal/<name>_<task> dv/formal/<name>.sby <task>
+
 from the repository root, so ``[files]`` entries are relative to the root. A
-proof that lists ``rtl`` under ``[files]`` can read
-``read_slang --no-synthesis-define -f rtl/build_formal.f`` in its script. A
-proof that includes a gated clock needs ``multiclock on``. Every task must end
-in ``PASS``. Logs are ``build/formal/<name>.log``.
+file without tasks runs in ``build/formal/<name>``. A proof that lists ``rtl``
+under ``[files]`` can read ``read_slang --no-synthesis-define -f
+rtl/build_formal.f`` in its script. A proof that includes a gated clock needs
+``multiclock on``. ``bash scripts/formal.sh <file> ...`` runs only the named
+files, and a named file that does not exist is an error.
+
+A task passes only when SymbiYosys writes ``PASS`` into its status file. These
+fail the target:
+
+* a missing ``sby``, ``yosys``, ``yosys-abc`` or ``timeout``, or a missing
+  solver of an engine (``yosys-smtbmc`` and ``yices-smt2`` for ``smtbmc
+  yices``, for example), checked before the first task starts,
+* a ``.sby`` file that ``sby`` cannot read,
+* a task that ends in ``FAIL``, ``UNKNOWN``, ``TIMEOUT`` or ``ERROR`` or
+  leaves no status,
+* a task still running after ``FORMAL_TIMEOUT`` seconds (3,600 by default),
+  which is stopped.
+
+Each task prints one line with its mode, its depth (``unbounded`` for
+``prove``), its run time and its result. The log of a task is
+``build/formal/<name>_<task>.log``, and ``build/formal/results.tsv`` holds the
+same lines as a table.
+
+Coverage
+--------
+
+``make coverage`` builds every testbench of ``make test`` again in
+``build/cov/test`` with these options added in front of the testbench's
+command file:
+
+.. code-block:: none
+
+   --coverage-line --coverage-user dv/coverage/coverage.vlt -f dv/coverage/cover.f
+
+``dv/coverage/coverage.vlt`` turns coverage off for every file under ``dv/``,
+so only the design is measured. ``dv/coverage/cover.f`` lists the cover
+modules, which ``bind`` themselves into units of the design. A bind whose unit
+is not in a testbench is ignored. Toggle coverage is not collected.
+
+Every test then runs as in ``make test`` and writes ``coverage.dat`` in its
+own folder. The build time limit is 3,600 s and the run time limit 1,200 s,
+because the instrumented builds and runs are slower. ``scripts/coverage.py``
+merges the data with ``verilator_coverage``, writes
+``build/coverage/coverage.info`` and the annotated sources in
+``build/coverage/annotate``, and prints the report, which it also writes to
+``build/coverage/report.txt``. Uncovered lines and branches are listed in
+``build/coverage/missed.txt``. ``TESTS`` selects tests as in ``make test``.
+
+The target fails when a test fails, when a test leaves no coverage data, when
+an exclusion matches nothing, when any line or branch figure of a unit or of
+the whole design is below 90% or when a cover point is not hit. The figures
+and the rules behind them are in ``doc/verification.rst``.
 
 Continuous integration
 ----------------------
 
 ``.ci/run`` installs ``make``, ``g++``, ``python3``, Verilator and Yosys from
 the Debian archive when they are missing, and NumPy from PyPI. slang, the
-``read_slang`` plugin and the ASAP7 platform of OpenROAD-flow-scripts have no
-package, and the script stops when one of them is missing. It then runs ``make
-ci``, which runs every step even after a failure, prints which steps failed and
-ends with the test line. ``make mutants-ci`` is skipped, and counted as
-failed, when ``make test`` failed.
+``read_slang`` plugin, the ASAP7 platform of OpenROAD-flow-scripts, ``sby``,
+``eqy`` and the solver programs (``yosys-abc``, ``yosys-smtbmc``,
+``yices-smt2``, ``bitwuzla``) are taken from the machine image, and the script
+stops when one of them is missing.
+
+It then runs ``make ci``, which runs lint, test, elab, mutants-ci and formal
+in that order. Every step runs even after a failure. The end of the output
+names the failed steps and repeats the closing lines of ``make formal`` and
+``make test``, the test line last. ``make mutants-ci`` is skipped, and counted
+as failed, when ``make test`` failed.
+
+``make coverage`` is not part of ``make ci``, because CI already exceeds its
+aim of half an hour without it. On the shared build machine with ``JOBS=2``,
+``make coverage`` took 881 s, most of it in the instrumented Verilator
+builds. ``make formal`` took 1,202 s for its 15 tasks, which ran for 2,161 s
+together. That run had the harnesses of ``ctl_commit`` and ``wide4`` brought
+up to the current ports of ``il_ctl`` and ``il_lnk_rx``. ``make ci`` took 18
+minutes before the formal step was added.
 
 Library wrappers
 ----------------
@@ -258,7 +342,11 @@ Library wrappers
 RAMs and clock gates are used only through the wrappers in ``rtl/lib``. The
 RAMs are plain arrays written in an ``always_ff`` without reset, so that the
 synthesis flow can map an array of more than 4,096 bits to the platform RAM
-macro. The macros have no write mask, so neither do the wrappers.
+macro. The macros have no write mask, so neither do the wrappers. Each RAM
+clocks its array through its own ``il_clock_gate``, enabled by ``enable`` on
+``il_ram_1p`` and by ``write_enable`` or ``read_enable`` on ``il_ram_1r1w``, so
+the array clock runs only on an access. Wider registers are gated by
+synthesis from their load enables (``syn/README.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -287,8 +375,13 @@ write of the same address of ``il_ram_1r1w`` in one cycle return the old word.
 ``il_clock_gate`` passes the clock when ``enable`` or ``test_enable`` was high
 at the end of the low phase. Its simulation model latches the enable while
 ``clk`` is low. The checker ``il_lib_chk`` is bound to both RAMs and asserts
-that an enabled address has no unknown bits and is below ``DEPTH``. Verilator
+that an enabled address has no unknown bits and is below ``DEPTH``, and that
+read data does not change in the cycle after one without a read. Verilator
 is a two-state simulator and replaces unknown values by random ones, so the
 unknown-bits assertion cannot fail in ``make test``. The
 testbench ``dv/unit/lib`` compares both RAMs with a reference array under
-random traffic and counts the gated clock edges.
+random traffic, counts the edges of ``il_clock_gate`` and of both array clocks
+against the enables, and checks a RAM between a counter and a register on
+``clk``. There the counter gives the write data and the register takes the
+read data at the edges where the array clock samples and updates, so a race
+between the gated clock and ``clk`` would show as a value one cycle off.

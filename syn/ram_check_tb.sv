@@ -1,50 +1,5 @@
-// Compares il_ram_1p with its macro mapping under random traffic. The macro
-// models write like the platform models and drive X after a cycle without
-// ce_in, so a mapping that passes on stale macro data fails here.
-module fakeram7_256x256 (
-    output reg [255:0] rd_out,
-    input      [  7:0] addr_in,
-    input              we_in,
-    input      [255:0] wd_in,
-    input              clk,
-    input              ce_in
-);
-
-  reg [255:0] mem[256];
-
-  always @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) mem[addr_in] <= wd_in;
-      rd_out <= mem[addr_in];
-    end else begin
-      rd_out <= 'x;
-    end
-  end
-
-endmodule
-
-module fakeram7_256x34 (
-    output reg [33:0] rd_out,
-    input      [ 7:0] addr_in,
-    input             we_in,
-    input      [33:0] wd_in,
-    input             clk,
-    input             ce_in
-);
-
-  reg [33:0] mem[256];
-
-  always @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) mem[addr_in] <= wd_in;
-      rd_out <= mem[addr_in];
-    end else begin
-      rd_out <= 'x;
-    end
-  end
-
-endmodule
-
+// Compares il_ram_1p with its macro mapping under random traffic, with the
+// macro models of syn/sim_models.v.
 module il_ram_check_tb;
 
   localparam int CYCLES = 40000;

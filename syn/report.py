@@ -53,6 +53,30 @@ def read_stat(out):
     return stats
 
 
+MODULE = re.compile(r"^module (\S+?)\s*\((.*?)^endmodule", re.S | re.M)
+INSTANCE = re.compile(r"^  (\S+) (\S+) ?\s*\((.*?)\);", re.S | re.M)
+PIN = re.compile(r"\.(\w+)\(([^()]*)\)")
+
+
+def read_gated(out):
+    """Flip-flops per module whose clock pin is driven by a clock gate."""
+    path = out / "netlist.v"
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    gated = {}
+    for module, body in MODULE.findall(path.read_text()):
+        gate_outputs = set()
+        flop_clocks = []
+        for cell, _, pins in INSTANCE.findall(body):
+            connections = dict(PIN.findall(pins))
+            if cell.startswith("ICG"):
+                gate_outputs.add(connections.get("GCLK", "").strip())
+            elif cell.startswith(("DFF", "ASYNC_DFF", "SDF")):
+                flop_clocks.append(connections.get("CLK", "").strip())
+        gated[module_key(module)] = sum(clock in gate_outputs for clock in flop_clocks)
+    return gated
+
+
 def read_units(out):
     units = []
     for line in read_lines(out / "units.txt"):
@@ -108,7 +132,9 @@ def read_timing(out):
             ended = True
         elif key == "check_setup" and rest.isdigit():
             timing["check_setup"] = int(rest)
-        elif key in ("worst_setup", "worst_hold"):
+        elif key == "gate_checks" and rest.isdigit():
+            timing["gate_checks"] = int(rest)
+        elif key in ("worst_setup", "worst_hold", "gate_setup"):
             timing[key] = None if rest == "none" else parse_path(rest, key)
         elif key == "tns":
             try:
@@ -125,7 +151,7 @@ def read_timing(out):
             raise ReportError(f"timing.txt: cannot parse '{line}'")
     if not ended:
         raise ReportError("timing.txt ends early (no end line)")
-    for key in ("check_setup", "worst_setup", "worst_hold", "tns"):
+    for key in ("check_setup", "worst_setup", "worst_hold", "tns", "gate_checks"):
         if key not in timing:
             raise ReportError(f"timing.txt has no {key} line")
     if not timing["paths"]:
@@ -168,11 +194,12 @@ def main():
         memories = read_memories(out)
         problems = read_check(out)
         timing = read_timing(out)
+        gated = read_gated(out)
         if args.top not in stats:
             raise ReportError(f"stat.json has no module {args.top}")
 
         rows = []
-        total_cells = total_area = total_flops = total_macros = 0
+        total_cells = total_area = total_flops = total_macros = total_gated = 0
         if units:
             # the top keeps only glue cells and the unit instances
             units.append(("(top)", args.top))
@@ -191,16 +218,18 @@ def main():
             else:
                 raise ReportError(f"timing.txt has no line for unit {instance}")
             rows.append([instance, module.split("$")[0], cells, f"{stat['local_area']:.1f}", flops, gates,
-                         macros, slack_text(path), "-" if path is None else path["depth"],
+                         gated.get(module, 0), macros, slack_text(path), "-" if path is None else path["depth"],
                          "-" if path is None else path["end"]])
             total_cells += cells
             total_area += stat["local_area"]
             total_flops += flops
             total_macros += macros
+            total_gated += gated.get(module, 0)
         ports = timing["units"].get("ports")
-        rows.append(["ports", "-", "-", "-", "-", "-", "-", slack_text(ports),
+        rows.append(["ports", "-", "-", "-", "-", "-", "-", "-", slack_text(ports),
                      "-" if ports is None else ports["depth"], "-" if ports is None else ports["end"]])
-        rows.append(["total", "-", total_cells, f"{total_area:.1f}", total_flops, "-", total_macros,
+        rows.append(["total", "-", total_cells, f"{total_area:.1f}", total_flops,
+                     sum(row[5] for row in rows if row[0] != "ports"), total_gated, total_macros,
                      slack_text(timing["worst_setup"]), "-", "-"])
     except (ReportError, OSError, ValueError, json.JSONDecodeError) as error:
         print(f"synth: error: {error}", file=sys.stderr)
@@ -214,6 +243,12 @@ def main():
         failures.append(f"setup slack {setup['slack']:.1f} ps")
     if problems:
         failures.append(f"yosys check found {problems} problems (check.txt)")
+    total_gates = sum(cell_counts(stats[module])[1] for _, module in units)
+    if timing["gate_checks"] != total_gates:
+        failures.append(f"{timing['gate_checks']} clock-gate enables timed, {total_gates} gates")
+    gate_setup = timing.get("gate_setup")
+    if total_gates and gate_setup is None:
+        failures.append("no clock-gate enable path timed")
     if timing["check_setup"]:
         failures.append(f"sta check_setup reported {timing['check_setup']} lines (timing_checks.txt)")
     over = [m for m in memories if m[4] == "over_limit"]
@@ -222,10 +257,14 @@ def main():
 
     lines = [f"synthesis of {args.top}, clock {args.period} ps, asap7 RVT slow corner (SS)",
              f"run time: yosys {args.synth_time} s, sta {args.sta_time} s, processor time {args.cpu_time} s", ""]
-    lines += format_table(["unit", "module", "cells", "area_um2", "flops", "clock_gates", "macros",
+    lines += format_table(["unit", "module", "cells", "area_um2", "flops", "clock_gates", "gated_flops", "macros",
                            "wns_ps", "depth", "worst end point"], rows)
     lines += ["",
               f"setup: worst slack {slack_text(setup)} ps, total negative slack {timing['tns']:.1f} ps",
+              f"clock-gate enables: {timing['gate_checks']} timed, worst setup slack "
+              f"{slack_text(timing.get('gate_setup'))} ps"
+              + ("" if timing.get("gate_setup") is None else f" at {timing['gate_setup']['end']}"),
+              f"flip-flops behind a clock gate: {total_gated} of {total_flops}",
               f"hold, ideal clock before hold repair: worst slack {slack_text(timing['worst_hold'])} ps",
               f"yosys check problems: {problems}, sta check_setup lines: {timing['check_setup']}", ""]
     small = [m for m in memories if m[4] == "flops"]

@@ -102,6 +102,21 @@ if {$path_end ne ""} {
   puts $result [path_line "unit ports" $path_end]
 }
 
+# clock-gate enables, a setup check at the ENA pin of every gate
+set gate_pins {}
+foreach cell [get_cells -hierarchical -filter "ref_name =~ ICG*" *] {
+  lappend gate_pins [get_pins [get_full_name $cell]/ENA]
+}
+puts $result "gate_checks [llength $gate_pins]"
+if {[llength $gate_pins] > 0} {
+  set path_end [worst -path_delay max -to $gate_pins]
+  if {$path_end eq ""} {
+    puts $result "gate_setup none"
+  } else {
+    puts $result [path_line gate_setup $path_end]
+  }
+}
+
 # ten worst end points
 set rank 0
 foreach path_end [find_timing_paths -path_delay max -group_path_count 10 \

@@ -65,6 +65,12 @@ else
 fi
 mkdir -p "$out" build/syn/lib
 rm -f "$out"/{netlist.v,stat.json,units.txt,memories.txt,check.txt,timing.txt,timing_*.txt,results.txt}
+rm -f "$out"/sources.sha256
+
+# files this run reads, so that make power can tell whether the netlist is current
+sources=$(python3 scripts/filelist.py --list "$filelist") || fail "$filelist is incomplete"
+sha256sum $sources syn/synth.sh syn/synth.tcl syn/ram_macros.tcl syn/fakeram.txt syn/fakeram_map.v \
+  >"$out/sources.sha256.tmp" || fail "cannot read the sources of $filelist"
 
 # slow corner, the compressed liberty files are unpacked into build/syn/lib
 std_libs=()
@@ -97,8 +103,8 @@ RAM_CHECK_OUT=$ram_out yosys -q -l "$ram_out/yosys.log" -c syn/ram_check.tcl >/d
   fail "RAM mapping for the check failed, see $ram_out/yosys.log"
 [ "$(grep -c ' macro$' "$ram_out/memories.txt")" -eq 2 ] ||
   fail "the RAM check arrays were not mapped to macros, see $ram_out/memories.txt"
-iverilog -g2012 -o "$ram_out/sim" syn/ram_check_tb.sv "$ram_out/mapped.v" syn/ram_check_dut.sv \
-  rtl/lib/il_ram_1p.sv >"$ram_out/build.log" 2>&1 || fail "RAM check build failed, see $ram_out/build.log"
+iverilog -g2012 -o "$ram_out/sim" syn/ram_check_tb.sv syn/sim_models.v "$ram_out/mapped.v" syn/ram_check_dut.sv \
+  rtl/lib/il_clock_gate.sv rtl/lib/il_ram_1p.sv >"$ram_out/build.log" 2>&1 || fail "RAM check build failed, see $ram_out/build.log"
 timeout 300 vvp -n "$ram_out/sim" >"$ram_out/run.log" 2>&1 || fail "RAM check run failed, see $ram_out/run.log"
 if ! grep -q '^TEST PASSED' "$ram_out/run.log" || grep -q 'TEST FAILED' "$ram_out/run.log"; then
   fail "RAM macro mapping differs from il_ram_1p, see $ram_out/run.log"
@@ -120,6 +126,7 @@ SYN_STEP=abc timeout "$yosys_timeout" xargs -P "$jobs" -L 1 bash -c \
 SYN_STEP=finish timeout "$yosys_timeout" yosys -q -l "$out/yosys_finish.log" -c syn/synth.tcl >/dev/null 2>&1 ||
   fail "yosys failed or ran past ${yosys_timeout} s, see $out/yosys_finish.log"
 synth_time=$(($(date +%s) - start))
+mv "$out/sources.sha256.tmp" "$out/sources.sha256"
 
 start=$(date +%s)
 if ! timeout "$sta_timeout" sta -no_init -no_splash -exit syn/sta.tcl >"$out/sta.log" 2>&1; then

@@ -10,6 +10,7 @@ source $here/ram_macros.tcl
 set std_libs $::env(SYN_STD_LIBS)
 set macro_libs $::env(SYN_MACRO_LIBS)
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set clock_gate_min_flops 8
 
 set lib_args {}
 foreach lib $std_libs {
@@ -56,6 +57,19 @@ if {$step eq "prepare"} {
   delete t:\$print
   opt -purge
   yosys rename -wire
+
+  # clock gates from the load enables
+  # The clockgate pass drops the enable of a gated flip-flop, which is wrong
+  # where the synchronous reset overrides the enable. dfflegalize therefore
+  # first turns those flip-flops into ones whose enable also covers the reset
+  # (enable or reset). opt_merge and opt_clean then give a group one enable
+  # wire again, because clockgate groups flip-flops by wire, not by net.
+  dfflegalize -cell {$_DFF_?_} 01 -cell {$_DFFE_??_} 01 -cell {$_SDFF_???_} 01 \
+    -cell {$_SDFFCE_????_} 01 -cell {$_DLATCH_?_} 01
+  opt_merge
+  opt_clean
+  clockgate -pos ICGx1_ASAP7_75t_R ENA:CLK:GCLK -tie_lo SE -min_net_size $::clock_gate_min_flops
+  opt_clean
 
   # flip-flops and latches at the slow corner
   techmap -map $flow/platforms/asap7/yoSys/cells_latch_R.v

@@ -1,10 +1,13 @@
 module il_lib_chk #(
     parameter int unsigned DEPTH = 16,
-    parameter int unsigned ADDR_WIDTH = 4
+    parameter int unsigned ADDR_WIDTH = 4,
+    parameter int unsigned WIDTH = 1
 ) (
     input logic                  clk,
     input logic                  enable,
-    input logic [ADDR_WIDTH-1:0] address
+    input logic [ADDR_WIDTH-1:0] address,
+    input logic                  read,
+    input logic [     WIDTH-1:0] read_data
 );
 
   address_known :
@@ -18,31 +21,45 @@ module il_lib_chk #(
     else $error("address %0d is out of range for depth %0d", address, DEPTH);
   end
 
+  // the array clock is gated, so read data must hold by itself between reads
+  read_data_held :
+  assert property (@(posedge clk) !read |=> $stable(read_data))
+  else $error("read data changed without a read");
+
 endmodule
 
 bind il_ram_1p il_lib_chk #(
     .DEPTH     (DEPTH),
-    .ADDR_WIDTH(ADDR_WIDTH)
+    .ADDR_WIDTH(ADDR_WIDTH),
+    .WIDTH     (WIDTH)
 ) u_lib_chk (
-    .clk    (clk),
-    .enable (enable),
-    .address(address)
+    .clk      (clk),
+    .enable   (enable),
+    .address  (address),
+    .read     (enable && !write_enable),
+    .read_data(read_data)
 );
 
+// the write side has no read data, so its hold check is left vacuous
 bind il_ram_1r1w il_lib_chk #(
     .DEPTH     (DEPTH),
     .ADDR_WIDTH(ADDR_WIDTH)
 ) u_write_chk (
-    .clk    (clk),
-    .enable (write_enable),
-    .address(write_address)
+    .clk      (clk),
+    .enable   (write_enable),
+    .address  (write_address),
+    .read     (1'b1),
+    .read_data(1'b0)
 );
 
 bind il_ram_1r1w il_lib_chk #(
     .DEPTH     (DEPTH),
-    .ADDR_WIDTH(ADDR_WIDTH)
+    .ADDR_WIDTH(ADDR_WIDTH),
+    .WIDTH     (WIDTH)
 ) u_read_chk (
-    .clk    (clk),
-    .enable (read_enable),
-    .address(read_address)
+    .clk      (clk),
+    .enable   (read_enable),
+    .address  (read_address),
+    .read     (read_enable),
+    .read_data(read_data)
 );

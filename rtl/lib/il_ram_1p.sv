@@ -11,10 +11,19 @@ module il_ram_1p #(
     output logic [     WIDTH-1:0] read_data
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem     [DEPTH];
+  logic             ram_clk;
+
+  // the array clock runs only on an access
+  il_clock_gate u_clock_gate (
+      .clk        (clk),
+      .enable     (enable),
+      .test_enable(1'b0),
+      .gated_clk  (ram_clk)
+  );
 
   // a write leaves read data unchanged
-  always_ff @(posedge clk) begin
+  always_ff @(posedge ram_clk) begin
     if (enable) begin
       if (write_enable) begin
         mem[address] <= write_data;

@@ -12,10 +12,19 @@ module il_ram_1r1w #(
     output logic [     WIDTH-1:0] read_data
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem     [DEPTH];
+  logic             ram_clk;
+
+  // the array clock runs only on an access
+  il_clock_gate u_clock_gate (
+      .clk        (clk),
+      .enable     (write_enable || read_enable),
+      .test_enable(1'b0),
+      .gated_clk  (ram_clk)
+  );
 
   // a read of the address being written returns the old word
-  always_ff @(posedge clk) begin
+  always_ff @(posedge ram_clk) begin
     if (write_enable) begin
       mem[write_address] <= write_data;
     end

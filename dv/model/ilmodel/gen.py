@@ -11,6 +11,7 @@ from . import regs
 from . import traffic
 from .case import ALL_LINKS, Case
 from .chip import Model
+from .gen_power import power_tests
 from .gen_monitor import MONITOR_TESTS
 from .gen_readout import READOUT_TESTS
 from .gen_trigger import TRIGGER_TESTS
@@ -902,6 +903,7 @@ def restart():
 TESTS.update(READOUT_TESTS)
 TESTS.update(MONITOR_TESTS)
 TESTS.update(TRIGGER_TESTS)
+TESTS.update(power_tests(menu_settings))
 
 
 def main(argv=None):

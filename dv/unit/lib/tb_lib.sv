@@ -7,6 +7,7 @@ module tb_lib;
   localparam int unsigned DUAL_DEPTH = 32;
   localparam int unsigned DUAL_ADDR_WIDTH = $clog2(DUAL_DEPTH);
   localparam int unsigned RANDOM_CYCLES = 4000;
+  localparam int unsigned RACE_CHECKS = 64;
   localparam int unsigned WATCHDOG_CYCLES = 20000;
   localparam time HALF_PERIOD = 5ns;
 
@@ -77,6 +78,78 @@ module tb_lib;
       .test_enable(gate_test_enable),
       .gated_clk  (gated_clk)
   );
+
+  // ram against flops on clk
+  // The write data comes from a counter on clk and the read data goes into a
+  // register on clk, at the edges where the gated array clock samples and
+  // updates. A race between the two clocks shows as a value off by one cycle.
+  logic [15:0] stamp = '0;
+  logic        race_enable = 1'b0;
+  logic        race_write = 1'b0;
+  logic [15:0] race_read_data;
+  logic [15:0] race_captured;
+  bit          race_done = 1'b0;
+
+  always_ff @(posedge clk) begin
+    stamp <= stamp + 1;
+    race_captured <= race_read_data;
+  end
+
+  il_ram_1p #(
+      .WIDTH(16),
+      .DEPTH(2)
+  ) u_race_ram (
+      .clk         (clk),
+      .enable      (race_enable),
+      .write_enable(race_write),
+      .address     (1'b0),
+      .write_data  (stamp),
+      .read_data   (race_read_data)
+  );
+
+  initial begin
+    logic [15:0] written;
+    logic [15:0] previous;
+
+    repeat (2) @(negedge clk);
+    for (int unsigned check = 0; check < RACE_CHECKS; check++) begin
+      race_enable = 1'b1;
+      race_write  = 1'b1;
+      written     = stamp;
+      @(negedge clk);
+      race_write = 1'b0;
+      previous   = race_read_data;
+      @(negedge clk);
+      race_enable = 1'b0;
+      if (race_read_data !== written || race_captured !== previous) begin
+        errors++;
+        $display("error: race check wrote %h, read %h, register took %h before the read (%h)",
+                 written, race_read_data, race_captured, previous);
+      end
+      repeat (check % 3) @(negedge clk);
+      @(negedge clk);
+      if (race_captured !== written) begin
+        errors++;
+        $display("error: race check register took %h after the read, expected %h", race_captured,
+                 written);
+      end
+    end
+    race_done = 1'b1;
+  end
+
+  // array clock edges, which must come exactly on the accesses
+  int unsigned single_ram_edges = 0;
+  int unsigned single_accesses = 0;
+  int unsigned dual_ram_edges = 0;
+  int unsigned dual_accesses = 0;
+
+  always @(posedge u_ram_1p.ram_clk) single_ram_edges++;
+  always @(posedge u_ram_1r1w.ram_clk) dual_ram_edges++;
+
+  always @(posedge clk) begin
+    if (single_enable) single_accesses++;
+    if (dual_write_enable || dual_read_enable) dual_accesses++;
+  end
 
   // reference memories
   logic        [SINGLE_WIDTH-1:0] single_model                 [SINGLE_DEPTH];
@@ -233,12 +306,21 @@ module tb_lib;
 
     drive_idle();
     stimulus_done = 1'b1;
+    wait (race_done);
     repeat (4) @(posedge clk);
     @(negedge clk);
     #1;
 
+    if (single_ram_edges != single_accesses || dual_ram_edges != dual_accesses) begin
+      errors++;
+      $display("error: array clock edges %0d and %0d, accesses %0d and %0d", single_ram_edges,
+               dual_ram_edges, single_accesses, dual_accesses);
+    end
+
     $display("ram_1p reads %0d, ram_1r1w reads %0d with %0d same-address, gated edges %0d",
              single_reads, dual_reads, dual_collisions, gated_edges);
+    $display("array clock edges %0d and %0d, race checks %0d", single_ram_edges, dual_ram_edges,
+             RACE_CHECKS);
     if (single_reads == 0 || dual_reads == 0 || dual_collisions == 0 || gated_edges == 0) begin
       errors++;
       $display("error: stimulus did not reach every case");

@@ -1,0 +1,3 @@
+-f dv/tb/tb.f
+
+dv/power/tb_power_recorder.sv

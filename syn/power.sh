@@ -1,0 +1,116 @@
+#!/usr/bin/env bash
+# usage: syn/power.sh, or make power
+set -euo pipefail
+export TMPDIR=/tmp
+case "${TERM:-dumb}" in
+  dumb | "") export TERM=xterm ;;
+esac
+
+flow_home=${FLOW_HOME:-/opt/orfs/flow}
+export FLOW_HOME=$flow_home
+out=build/power
+syn_out=build/syn
+jobs=${POWER_JOBS:-2}
+build_timeout=${POWER_BUILD_TIMEOUT:-1800}
+sim_timeout=${POWER_SIM_TIMEOUT:-7200}
+sta_timeout=${POWER_STA_TIMEOUT:-3600}
+warmup=10
+crossings=200
+cases=(power_low power_full)
+
+fail() {
+  echo "power: error: $*" >&2
+  exit 1
+}
+
+# tools and platform
+for tool in yosys verilator iverilog vvp sta python3 sha256sum timeout; do
+  command -v "$tool" >/dev/null 2>&1 || fail "$tool not found"
+done
+nldm=$flow_home/platforms/asap7/lib/NLDM
+[ -d "$nldm" ] || fail "asap7 liberty folder $nldm not found (FLOW_HOME=$flow_home)"
+
+# the netlist of make synth, made again when a file that synthesis read has changed
+current() {
+  [ -s "$syn_out/netlist.v" ] && [ -s "$syn_out/sources.sha256" ] &&
+    sha256sum --quiet --status -c "$syn_out/sources.sha256"
+}
+if current; then
+  echo "power: using the netlist of the last make synth, its sources are unchanged"
+else
+  echo "power: the netlist is missing or its sources changed, running make synth"
+  # a timing failure still leaves a netlist whose power can be measured
+  bash syn/synth.sh || echo "power: make synth failed, see $syn_out/results.txt"
+  current || fail "make synth wrote no current netlist"
+fi
+std_libs=()
+for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+  SIMPLE_RVT_SS_nldm_211120; do
+  lib=$syn_out/lib/asap7sc7p5t_$name.lib
+  [ -s "$lib" ] || fail "$lib not found, it is unpacked by make synth"
+  std_libs+=("$lib")
+done
+std_libs+=("$nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
+macro_libs=("$nldm/fakeram7_256x256.lib" "$nldm/fakeram7_256x34.lib")
+
+rm -rf "$out"
+mkdir -p "$out"
+start=$(date +%s)
+
+# cell models from the Liberty functions
+read_libs=""
+for lib in "${std_libs[@]}"; do
+  read_libs+="read_liberty -ignore_miss_func $lib; "
+done
+yosys -q -l "$out/cells.log" -p "$read_libs write_verilog -noattr $out/cells.v" >/dev/null 2>&1 ||
+  fail "cell models not written, see $out/cells.log"
+
+# RTL run of each case, which records the ports every cycle
+echo "power: building the RTL testbench with the port recorder"
+timeout "$build_timeout" verilator --binary --timing --assert --x-assign unique --x-initial unique \
+  --timescale 1ns/1ps -Wno-fatal -f dv/power/record.f --top-module tb_l1calo \
+  --build-jobs "$jobs" -Mdir "$out/record" >"$out/record.log" 2>&1 ||
+  fail "RTL testbench build failed or timed out, see $out/record.log"
+for name in "${cases[@]}"; do
+  mkdir -p "$out/$name"
+  PYTHONPATH=dv/model python3 -m ilmodel.gen --test "$name" --out "$out/$name/case" \
+    >"$out/$name/gen.log" 2>&1 || fail "generator failed, see $out/$name/gen.log"
+  timeout "$sim_timeout" "$out/record/Vtb_l1calo" +verilator+rand+reset+2 +verilator+seed+1 \
+    +test="$name" +casedir="$(pwd)/$out/$name/case" +vectors="$out/$name/vectors.txt" \
+    >"$out/$name/rtl.log" 2>&1 || fail "RTL run of $name failed or timed out, see $out/$name/rtl.log"
+  if ! grep -q '^TEST PASSED' "$out/$name/rtl.log" || grep -q 'TEST FAILED' "$out/$name/rtl.log"; then
+    fail "RTL run of $name differs from the model, see $out/$name/rtl.log"
+  fi
+done
+
+# the netlist replays the recorded inputs and checks its outputs in the window
+echo "power: building the netlist replay"
+timeout "$build_timeout" iverilog -g2012 -o "$out/replay.vvp" -s tb_power_replay rtl/il_pkg.sv \
+  dv/power/tb_power_replay.sv "$syn_out/netlist.v" "$out/cells.v" syn/sim_models.v \
+  >"$out/replay_build.log" 2>&1 || fail "netlist replay build failed, see $out/replay_build.log"
+echo "power: replaying ${cases[*]} on the netlist, $warmup crossings before a window of $crossings"
+pids=()
+for name in "${cases[@]}"; do
+  timeout "$sim_timeout" vvp -n "$out/replay.vvp" +vectors="$out/$name/vectors.txt" \
+    +trace="$out/$name/activity.vcd" +warmup=$warmup +crossings=$crossings \
+    >"$out/$name/replay.log" 2>&1 &
+  pids+=($!)
+done
+for index in "${!cases[@]}"; do
+  name=${cases[$index]}
+  wait "${pids[$index]}" || fail "netlist replay of $name failed or timed out, see $out/$name/replay.log"
+  if ! grep -q '^TEST PASSED' "$out/$name/replay.log" || grep -q 'TEST FAILED' "$out/$name/replay.log"; then
+    fail "netlist replay of $name failed, see $out/$name/replay.log"
+  fi
+done
+
+# power at the slow corner from the activity of the window
+for name in "${cases[@]}"; do
+  POWER_NETLIST=$syn_out/netlist.v POWER_CASE=$out/$name POWER_LIBS="${std_libs[*]} ${macro_libs[*]}" \
+    timeout "$sta_timeout" sta -no_init -no_splash -exit syn/power.tcl >"$out/$name/sta.log" 2>&1 ||
+    fail "sta failed or timed out on $name, see $out/$name/sta.log"
+done
+run_time=$(($(date +%s) - start))
+
+python3 syn/power_report.py --out "$out" --cases "${cases[@]}" --crossings "$crossings" \
+  --period 2780 --run-time "$run_time"

@@ -1,0 +1,65 @@
+// Simulation models of the platform cells that have none usable here. The
+// fakeram models write like the platform models and drive X after a clock
+// without ce_in, so a mapping that passes on stale macro data fails in
+// simulation. The Liberty file gives the clock gate as a state table, which
+// Yosys cannot turn into a model.
+module fakeram7_256x256 (
+    output reg [255:0] rd_out,
+    input      [  7:0] addr_in,
+    input              we_in,
+    input      [255:0] wd_in,
+    input              clk,
+    input              ce_in
+);
+
+  reg [255:0] mem[256];
+
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) mem[addr_in] <= wd_in;
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule
+
+module fakeram7_256x34 (
+    output reg [33:0] rd_out,
+    input      [ 7:0] addr_in,
+    input             we_in,
+    input      [33:0] wd_in,
+    input             clk,
+    input             ce_in
+);
+
+  reg [33:0] mem[256];
+
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) mem[addr_in] <= wd_in;
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule
+
+module ICGx1_ASAP7_75t_R (
+    input  CLK,
+    input  ENA,
+    input  SE,
+    output GCLK
+);
+
+  reg enable_latched;
+
+  always @(CLK or ENA or SE) begin
+    if (!CLK) enable_latched = ENA || SE;
+  end
+
+  assign GCLK = CLK && enable_latched;
+
+endmodule
