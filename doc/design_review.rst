@@ -83,8 +83,7 @@ Findings on the plan
      - The free-running slot index addresses the pipeline and is queued with
        each accept. The crossing number is stored as a label. A window before
        the slot started or already overwritten is flagged.
-     - Not yet covered: the readout is not built. The rule is in the
-       specification (Readout).
+     - Top-level test ``readout_orbit`` (an orbit shorter than 4096 with accepts within L crossings after the crossing-zero reload, an accept right after the slot starts and right after a restart, windows reaching before the start or into draining slots); ``tb_ro_buf`` (window limits, slots before the start and draining slots, full and reduced size).
    * - R8
      - Pattern injection needed 36 words per cycle from a one-port 32-bit RAM,
        and its enable and pattern could change in mid-crossing, giving a
@@ -93,7 +92,7 @@ Findings on the plan
      - Pattern held as eight 1,152-bit rows of register-clocked flops, settings
        latched once per crossing, pattern writes refused while injection is
        enabled.
-     - Partly: ``tb_lnk_rx`` drives the injection path of the receivers. The pattern store and its write refusal belong to the monitoring unit, which is not built.
+     - Top-level test ``monitor_inject`` (all 36 links on every crossing bit-exact through the object links, test-pulse crossings only, injection enabled by APB in mid-crossing taking effect at the next crossing, a refused pattern write); ``tb_mon`` (the per-crossing latch with the enable toggled in mid-crossing, the refusal window); ``tb_lnk_rx`` (the receivers' injection path). The readout records of injected crossings are not compared yet.
    * - R9
      - With column-level gating only and free-running macro clocks, the fixed
        clock power makes the ratio of 5% to full-occupancy power about 60 to 70%
@@ -102,7 +101,13 @@ Findings on the plan
      - Every macro clock gated on access, wide registers held by nonzero flags
        that travel with the data, configuration, sort and counter registers
        held by their load or valid.
-     - Not yet covered: the power run does not exist yet.
+     - Partly: the steps of ``make power`` (OpenSTA power at the slow corner
+       from 200-crossing gate-level simulations of the synthesized netlist at
+       5% non-quiet towers, ``power_low``, and at full occupancy,
+       ``power_full``), run one by one, give a ratio of 34.7%. That netlist
+       holds neither the readout nor the monitoring unit, so their macros and
+       registers are not in the figure, and ``make power`` has not yet run as
+       one target.
    * - R10
      - The selection built as a full-rate network of about 800 compare-exchange
        elements takes a new set every cycle though one arrives per slot, and it
@@ -117,14 +122,14 @@ Findings on the plan
      - medium
      - Derandomizer of at least 64 crossings (16 events of three), watermarks
        set from that.
-     - Not yet covered: the readout is not built.
+     - Top-level tests ``readout`` and ``readout_full_occupancy`` (Poisson accepts, one per 40 crossings on average and at least three apart, W from 1 to 3; the second at full occupancy with accepts that ignore ``throttle``), 10,000 crossings each in ``make test`` and 100,000 in ``make readout-full``: no event lost or duplicated.
    * - R12
      - The 36 link statuses did not fit in four 1024-bit rows per crossing, and
        a fifth row breaks the copy-rate budget.
      - medium
      - Rows of 1024 + 34 bits, with a 256 by 34 macro beside each bank holding
        statuses, crossing number and slot index.
-     - Not yet covered: the readout is not built.
+     - Top-level test ``readout_links`` (records under CRC errors, crossing-number mismatches, a link down and back and a masked link carry the statuses and zeroed towers of the model); ``tb_ro_buf`` (statuses in every record).
 
 Second review
 -------------

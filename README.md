@@ -5,16 +5,17 @@ Every bunch crossing it takes 576 towers on 36 input links and, exactly 54
 cycles (six crossings at 360 MHz) after the crossing's reference point, sends
 the twelve highest isolated e/γ candidates, the eight highest jets, the ET sums,
 the 64 region codes and the link bad flags of its 16 by 16 tower core on four
-object links. It is configured over APB4 and timed by a 4-bit fast-command
+object links. Accepted crossings are read out of a 512-crossing pipeline over
+AXI4-Stream. It is configured over APB4 and timed by a 4-bit fast-command
 port. The specification is `doc/interface.rst`.
 
 ```
  36 links ─► lnk_rx ─┬─► twr_cal ─┬─► eg_find ──┬─► obj_sort ─► out_fmt ─► 4 object links
-                     │            ├─► jet_find ─┘                 ▲
-                     │            └─► esum ───────────────────────┘
-                     └─► ro_buf (not built) ─► AXI4-Stream
+      ▲              │            ├─► jet_find ─┘                 ▲
+      │ pattern      │            └─► esum ───────────────────────┘
+      │              └─► ro_buf (pipeline SRAM, windows, derandomizer, zero suppression) ─► AXI4-Stream, throttle
  fast commands, APB4 ─► ctl (slot timing, crossing counter, registers, shadow and commit) ─► every unit
- mon (not built): counters, hot towers, self-check comparator, spy buffer, pattern injection
+ mon: link and rate counters, hot towers, self-check comparator, spy buffer, pattern injection
 ```
 
 ## Features
@@ -32,18 +33,29 @@ port. The specification is `doc/interface.rst`.
 - Folded bitonic selection of the 12 highest e/γ objects and 8 highest jets.
 - Four object links with the crossing number plus six, status and CRC-16,
   leaving exactly 54 cycles after the crossing's reference point.
+- Readout: every crossing's core towers, link statuses, crossing number and
+  slot index in a 512-crossing pipeline SRAM addressed by the slot index;
+  accept windows of 1 to 3 crossings with window-error flags; a copy engine in
+  the cycles that pipeline writes leave free; a 64-crossing derandomizer that
+  never overwrites; zero-suppressed records on a 64-bit AXI4-Stream master;
+  throttle with high and low marks; drop, window-error and throttle counters.
+- Monitoring: per-link CRC, crossing-mismatch and down counters with the last
+  status and skew; e/γ rates per plane and the jet rate; hot-tower detection
+  over a programmed window with a 256-bit map and an occupancy gauge that
+  leaves hot towers out; self-check comparator; a 16-crossing spy buffer of
+  the object links or four input links with immediate, test-pulse and
+  link-error triggers; test-pattern injection of eight payload words on
+  selected links, every crossing or on test pulses, through the whole trigger
+  and readout.
 - Slot timing, crossing counter, fast commands, APB4 register file, shadow
   registers committed at a resync under a commit request, two configuration
   banks selected per crossing by its epoch, deferral of close commits, restart
-  with drain.
+  with drain; one interrupt line over eight sticky causes.
+- Clock gates inserted by synthesis from the load enables of the registers, and
+  every SRAM clock gated on access inside the RAM wrappers.
 - Full build (24 by 24 towers, six planes) and the reduced build (6 by 6 towers,
-  halo 2, two planes) from the same RTL.
-
-The readout (`ro_buf`: pipeline SRAM, accept windows, derandomizer, zero
-suppression, AXI4-Stream) and monitoring (`mon`: counters, hot towers,
-self-check comparator, spy buffer, pattern injection) units are specified but
-not built. Their register ranges answer with `pslverr`, the stream and
-`throttle` stay idle.
+  halo 2, two planes, four-crossing pipeline, four-event derandomizer) from the
+  same RTL.
 
 ## Layout of the repository
 
@@ -51,24 +63,27 @@ not built. Their register ranges answer with `pslverr`, the stream and
 |---|---|
 | `rtl/` | the design: `il_pkg.sv`, interfaces in `rtl/if/`, wrappers in `rtl/lib/`, one folder per unit, the top `il_l1calo.sv`, and the file lists `il_l1calo.f`, `il_l1calo_chk.f`, `build_full.f`, `build_formal.f` |
 | `include/` | `il_l1calo_regs.h`, the register header for software |
-| `dv/` | unit testbenches (`dv/unit/`), the top-level testbench (`dv/tb/`), the Python reference model (`dv/model/`), proofs (`dv/formal/`), the mutant table (`dv/mutants/`) |
-| `syn/` | synthesis, timing and layout scripts |
-| `doc/` | specification, design review, verification plan, model, build flow |
+| `dv/` | unit testbenches (`dv/unit/`), the top-level testbench (`dv/tb/`), the Python reference model (`dv/model/`), proofs (`dv/formal/`), cover points (`dv/coverage/`), the mutant table (`dv/mutants/`) |
+| `syn/` | synthesis, timing, power and layout scripts |
+| `doc/` | specification, design review, verification plan, model, unit notes, build flow |
 
 ## Building and testing
 
-The test command is `make ci`, which runs lint, the tests, elaboration and the
-mutants of the units whose own tests pass. `.ci/run` installs what is missing
-and calls it. The targets are described in `doc/build.rst`.
+The test command is `make ci`, which runs lint, the tests, elaboration, the
+mutants of the units whose own tests pass, and the proofs. `.ci/run` installs
+what is missing and calls it. The targets are described in `doc/build.rst`.
 
 ```
-make lint      # Verilator -Wall and slang, full and reduced builds
-make test      # unit and top-level tests (make test TESTS=top/physics for one)
-make elab      # Yosys reads the design: no latch, loop, undriven or multiply driven net
-make formal    # SymbiYosys proofs on the reduced build
-make mutants   # every row of the mutant table
-make synth     # full-size synthesis and timing on ASAP7
-make pnr       # layout of the reduced build with the OpenROAD flow
+make lint          # Verilator -Wall and slang, full and reduced builds
+make test          # unit and top-level tests (make test TESTS=top/physics for one)
+make elab          # Yosys reads the design: no latch, loop, undriven or multiply driven net
+make formal        # SymbiYosys proofs on the reduced build
+make mutants       # every row of the mutant table
+make readout-full  # the two readout acceptance tests at 100,000 crossings
+make coverage      # line, branch and cover-point coverage of the RTL
+make synth         # full-size synthesis and timing on ASAP7
+make power         # gate-level activity at 5% and full occupancy, OpenSTA power
+make pnr           # layout of the reduced build with the OpenROAD flow
 ```
 
 ## Measured results
@@ -78,21 +93,38 @@ make pnr       # layout of the reduced build with the OpenROAD flow
 | object frames bit-exact with the model, generated physics traffic | 2,000 crossings | 2,001 of 2,001 crossings exact | `make test TESTS=top/physics` |
 | latency from t(N) to the output header | exactly 54 cycles | 54 (minimum and maximum over 2,001 frames) | `make test TESTS=top/physics` |
 | output crossing number | input + 6 mod 4096 | 2,001 of 2,001 in physics, 4,167 of 4,167 across the 4095 to 0 wrap | `make test TESTS="top/physics top/wrap"` |
-| full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 576,045 cells, 76,806 µm², worst setup slack +556.2 ps (il_out_fmt CRC), no negative slack | `make synth` |
+| readout at one Poisson accept per 40 crossings, at least three apart, W 1 to 3, physics occupancy, random backpressure | 100,000 crossings, no record lost or duplicated, every record as the model | 2,498 of 2,498 events and 4,763 records exact, none lost, duplicated or dropped; 100,001 object frames exact | `make readout-full` |
+| throttle in that run | under 1% of crossings | 0 of 100,007 slots (0.000%) | `make readout-full` |
+| the same at full occupancy with accepts that ignore throttle | nothing lost | 2,491 of 2,491 events and 4,754 records exact, none dropped; throttle 0.000% | `make readout-full` |
+| RTL coverage, all tests | 90% of lines and branches | 97.7% of lines (2,168 of 2,218), 98.1% of branches (899 of 916); 30 of 31 cover points hit | `make coverage` |
+| mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 24 killed, 5 proved equivalent by eqy, 1 waived | `make mutants` |
+| power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 34.7% (12.129 mW over 34.999 mW) on the netlist without il_ro_buf and il_mon; `make power` not yet run as one target on the whole design | the steps of `make power` |
+| full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 731,965 cells, 215,544 µm² with 45 SRAM macros, worst setup slack +520.1 ps (il_mon), no negative slack; 4,706 clock gates with 139,491 of 143,787 flip-flops behind one; the run reports a failure because two il_mon arrays stay in flip-flops | `make synth` |
 
 Per unit, from the same `make synth` run (flip-flops include the
 configuration banks in il_ctl and the link buffers in il_lnk_rx):
 
-| Unit | Cells | Area (µm²) | Flip-flops | Worst slack (ps) |
-|---|---|---|---|---|
-| il_lnk_rx | 150,658 | 23,414 | 34,009 | +1,536.2 |
-| il_twr_cal | 236,655 | 28,396 | 14,130 | +1,341.4 |
-| il_eg_find | 46,836 | 6,108 | 5,579 | +1,850.1 |
-| il_jet_find | 25,105 | 3,334 | 2,645 | +1,598.2 |
-| il_esum | 19,774 | 2,328 | 673 | +1,181.0 |
-| il_obj_sort | 46,394 | 5,862 | 4,641 | +1,593.8 |
-| il_out_fmt | 29,775 | 4,345 | 5,239 | +556.2 |
-| il_ctl | 20,715 | 3,006 | 4,138 | +1,015.6 |
+| Unit | Cells | Area (µm²) | Flip-flops | Clock gates | Worst slack (ps) |
+|---|---|---|---|---|---|
+| il_lnk_rx | 80,085 | 17,991 | 34,729 | 1,913 | +1,617.5 |
+| il_twr_cal | 208,124 | 25,583 | 14,058 | 365 | +1,340.1 |
+| il_eg_find | 34,934 | 5,048 | 5,579 | 265 | +1,810.6 |
+| il_jet_find | 19,333 | 2,845 | 2,645 | 159 | +1,625.9 |
+| il_esum | 20,694 | 2,476 | 673 | 15 | +1,290.1 |
+| il_obj_sort | 39,617 | 5,175 | 4,641 | 18 | +1,636.1 |
+| il_out_fmt | 20,851 | 3,587 | 5,239 | 15 | +658.5 |
+| il_ro_buf | 128,078 | 124,031 | 34,196 | 192 | +1,126.8 |
+| il_mon | 170,313 | 26,730 | 37,889 | 1,694 | +520.1 |
+| il_ctl | 9,936 | 2,079 | 4,138 | 70 | +902.8 |
+
+The il_ro_buf area holds its 45 SRAM macros (pipeline and derandomizer). That
+run read the sources of il_ro_buf and il_mon as they stood before their last
+edits of the day, and it took 43 minutes.
+
+The readout run in `make test` is the same test at 10,000 crossings
+(`top/readout` 271 events and 500 records, `top/readout_full_occupancy` 228
+events and 455 records, all exact). The proofs, their depths and run times are
+in `doc/verification.rst`.
 
 ## Known issues
 
@@ -100,46 +132,63 @@ Each line is a feature not yet built, a target not yet met or measured, or a
 check that does not yet pass. Tests that fail are listed with their reasons in
 `dv/known_failures.txt`.
 
-- The readout unit (`ro_buf`) is not built. The AXI4-Stream master and
-  `throttle` stay idle, the readout registers answer with `pslverr`, and the
-  readout acceptance run (100,000 crossings with Poisson accepts) does not
-  exist. Findings R7, R11 and R12 of the design review are therefore not
-  covered.
-- The monitoring unit (`mon`) is not built: no link error, rate or hot-tower
-  counters, no self-check comparator, spy buffer or pattern injection, and its
-  registers answer with `pslverr`. The link-error interrupt is raised by the top
-  from the released link statuses. The link receivers' injection input is tied
-  off. `LINK_STATUS` cannot report the skew yet, because the column stream does
-  not carry it.
-- Power is not measured. The ratio of power at 5% occupancy to power at full
-  occupancy (target at most 40%) needs gate-level activity from 200-crossing
-  netlist simulations, which do not exist yet. Holding still is expressed as
-  load enables on the wide registers; no `il_clock_gate` is instantiated.
-- Layout: the first `make pnr` run of the reduced build stopped in global
-  routing with congestion (GRT-0116) after 32 minutes of routing. The flow now
-  lets global routing end with overflow and leaves it to the detailed router,
-  and that run has not finished yet, so no layout figure exists.
+- Power is measured only without the readout and monitoring units: the
+  34.7% ratio comes from the steps of `make power` run one by one on a
+  netlist of the other units, before il_ro_buf and il_mon were in the top.
+  `make power` has not yet run as one target, and no figure exists for the
+  whole design with its 45 SRAM macros.
+- Some registers still have no usable load enable and so no clock gate:
+  `payload_nonzero` in il_lnk_rx (1,728 flip-flops, enables of two bits each),
+  `entry_code` in il_out_fmt (768, written one code at a time), the scratch
+  register and four event counters of il_ctl (160), and small groups in
+  il_mon and il_ro_buf. The link buffer words are gated but written every
+  crossing even when zero.
+- `make synth` of the whole design reports a failure: il_mon's spy buffer
+  (144 by 128 bits, one read and one write port, which the one-port fakeram
+  macros cannot take) and a 256 by 24 constant table stay in flip-flops above
+  the 4,096-bit limit. The figures above come from that run, which read
+  il_ro_buf and il_mon before their last edits.
 - `make synth` reports a hold slack of −4.4 ps with an ideal clock before hold
   repair. Hold is checked again after layout.
+- Layout: no `make pnr` figure exists. The run of the reduced build with the
+  global routing reserve lowered to 10% passed global routing and was still
+  in detailed routing after repair when this was written.
 - The gate-level check (the synthesized netlist leaving reset from X in Icarus
-  and passing one top-level test) has not been run.
-- The mutant table holds 24 of its 30 rows: the shares of `ro_buf` and `mon`
-  are drawn when those units land. Of the 24, four are proved equivalent by eqy
-  and one (M09) is waived, because it only reads a buffer index that the
-  receiver never selects.
-- `make formal` (plane exclusivity, atomic commit, fixed latency, alignment
-  never mixing crossings, on the reduced build) is not yet part of `make ci`.
-  Most of the proofs are bounded (depths in `doc/verification.rst`), the CRC is
-  left out of the alignment proof, and the readout ordering proof does not
-  exist because the readout is not built.
-- `make coverage` is not set up.
+  with every control output known, and passing one top-level test) has not
+  been run. The power replays start from X and match the RTL only within
+  their 1,800-cycle window.
+- `make coverage` fails: lines and branches are above 90% in every unit, but
+  the cover point `record_lost` is never hit, because no test sends accepts
+  close enough together for a pipeline row to be overwritten before it is
+  copied. The lost-record path of the readout is therefore untested.
+- `make coverage` is not part of `make ci`, because it builds every testbench
+  again (about 15 minutes here) and CI already runs past its half-hour aim.
+- The readout ordering proof (`ro_order`) is bounded at 17 cycles (18 with a
+  one-event derandomizer). Within that depth only window-error events and
+  drops reach the stream, so events with records are checked only by the
+  same property in the bound checker during simulation. The proof replaces
+  the RAM clock gate with an ungated stand-in.
+- The other proofs are mostly bounded (depths in `doc/verification.rst`), and
+  the CRC is left out of the alignment proof. No proof covers il_mon.
+- At the top level, readout drops are predicted only for accepts made while
+  the stream is held from the start, `RO_OCCUPANCY` and `RO_THROTTLE_COUNT`
+  are never read (their values depend on the stream timing), and `throttle`
+  never rose in either acceptance run; throttle is exercised in
+  `readout_resync` and in `tb_ro_buf`.
+- The readout records of injected crossings are not compared at the top level
+  (`monitor_inject` checks the object frames only).
+- The monitoring rows of the requests that meet are tested in `tb_mon` only;
+  a counter stopping at 0xFFFFFFFF is tested only for `LINK_CRC_COUNT[0]`.
+- Gap-free sending inside a readout event rests on a 12-beat output queue
+  margin in il_ro_buf_zs, not on construction. The specification does not
+  require it.
+- The RAM wrappers' assertions are not disabled during reset, so a RAM enable
+  driven by a flip-flop not yet reset could fire them in the first cycle;
+  il_mon gates its spy write with reset for this reason.
+- The reduced build's top-level tests carry little e/γ traffic (63 candidate
+  regions in 2,001 physics crossings) and do not exercise readout or
+  monitoring.
 - Verilator is a two-state simulator, so the testbench's unknown-bit checks and
   the wrappers' X assertions cannot fire.
-- No top-level test runs the reduced build. The unit testbenches of `lnk_rx`,
-  `eg_find`, `jet_find`, `obj_sort`, `twr_cal` and `esum` run it.
-- The cluster-ET priority between templates of one plane never decides in the
-  random traffic run so far (no region was found with two templates of one
-  plane assigning into it), so that rule is not exercised.
-- `make ci` took 18 minutes against its ten-minute aim (`.ci/run` on this
-  8-core machine with other jobs running): about 9 minutes for lint, test and
-  elab, the rest for the 24 mutants, mostly in Verilator C++ builds.
+- Of the 30 mutant rows, M09 is waived, because it only reads a buffer index
+  that the receiver never selects.
