@@ -82,7 +82,7 @@ Targets
        then ``scripts/coverage.py``
      - ``build/cov/test``, ``build/coverage``
    * - ``make ci``
-     - lint, test, elab and mutants-ci
+     - lint, test, elab, mutants-ci and formal
      - as above
 
 A target whose script, input folder or tool is missing fails with a message
@@ -331,10 +331,10 @@ as failed, when ``make test`` failed.
 ``make coverage`` is not part of ``make ci``, because CI already exceeds its
 aim of half an hour without it. On the shared build machine with ``JOBS=2``,
 ``make coverage`` took 881 s, most of it in the instrumented Verilator
-builds. ``make formal`` took 1,202 s for its 15 tasks, which ran for 2,161 s
-together. That run had the harnesses of ``ctl_commit`` and ``wide4`` brought
-up to the current ports of ``il_ctl`` and ``il_lnk_rx``. ``make ci`` took 18
-minutes before the formal step was added.
+builds. ``make formal`` took 1,202 s for its 15 tasks with ``JOBS=2``, which
+ran for 2,161 s together. ``.ci/run`` on a fresh clone with an empty
+``HOME`` took 1,926 s (32 minutes) on the 8-core build machine, of which
+``make formal`` took 749 s with ``JOBS=4``.
 
 Library wrappers
 ----------------

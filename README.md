@@ -152,9 +152,14 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   il_ro_buf and il_mon before their last edits.
 - `make synth` reports a hold slack of −4.4 ps with an ideal clock before hold
   repair. Hold is checked again after layout.
-- Layout: no `make pnr` figure exists. The run of the reduced build with the
-  global routing reserve lowered to 10% passed global routing and was still
-  in detailed routing after repair when this was written.
+- Layout: no routed `make pnr` figure exists. The second run of the reduced
+  build (sources from before the readout and monitoring units were in the
+  top, 131,829 cells after synthesis), with the global routing reserve
+  lowered to 10%, passed placement, clock tree and global routing, where the
+  worst setup slack at the slow corner after repair was +4.59 ps. Its detailed
+  routing was then killed for lack of memory (21.6 GB peak, with other jobs
+  on the machine) after 43 minutes. The first run had stopped in global
+  routing with congestion.
 - The gate-level check (the synthesized netlist leaving reset from X in Icarus
   with every control output known, and passing one top-level test) has not
   been run. The power replays start from X and match the RTL only within
@@ -190,6 +195,9 @@ check that does not yet pass. Tests that fail are listed with their reasons in
 - The reduced build's top-level tests carry little e/γ traffic (63 candidate
   regions in 2,001 physics crossings) and do not exercise readout or
   monitoring.
+- `make ci` took 32 minutes (1,926 s, `.ci/run` on a fresh clone with an
+  empty `HOME` on this 8-core machine), against its aim of half an hour;
+  `make formal` takes 749 s of it.
 - Verilator is a two-state simulator, so the testbench's unknown-bit checks and
   the wrappers' X assertions cannot fire.
 - Of the 30 mutant rows, M09 is waived, because it only reads a buffer index
