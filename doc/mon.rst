@@ -135,9 +135,18 @@ Spy buffer
 While the buffer is armed a capture register takes the four selected port
 words every cycle, so the word of port cycle t(k) + i is written at phase i of
 slot k, in row 9q + i. Rows are written in order, 144 in all, and the row of
-the last word ends the capture. The input links are chosen with a constant
-table of the 256 base values, which gives the link of every lane modulo
-``LINKS``.
+the last word ends the capture. The input link of lane 0 is the base reduced
+modulo ``LINKS`` by conditional subtraction of ``LINKS`` times 4, 2 and 1 in
+the full build (16 down to 1 in the reduced build), largest first. Each
+further lane adds 1 and subtracts ``LINKS`` when the sum reaches it. No
+divider or table is built.
+
+The buffer is one ``il_ram_1r1w`` of 144 rows of 128 bits. Synthesis maps it
+to four ``fakeregfile_128x64`` register files of the platform, two side by
+side for rows 0 to 127 and two for rows 128 to 143, which leave 112 rows
+unused. A ``SPY_DATA`` read of the row being written returns the old word in
+the wrapper. The platform does not say what the register file returns there,
+and the mapping assumes the old word (see ``syn/README.rst``).
 
 An arming write takes effect in its answer cycle c and completes in c + 1.
 Slot starts, test pulses and the link-error cause count for it from cycle
@@ -173,6 +182,12 @@ update or write, and the pattern row register loads only for injected
 crossings. The spy capture register loads only while the buffer is armed, and
 the buffer is clocked only on a write or a read. The activity counters of a
 column step only in the cycle of its group.
+
+The rate delay line shifts only while it holds a release or one arrives. The
+decode registers of an access are kept out of state machine extraction, which
+would recode them one-hot without their load enable. Registers left on the
+free-running clock are the single flags and the groups of fewer than 8
+flip-flops that share an enable.
 
 Reset
 -----

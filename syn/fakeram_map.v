@@ -97,3 +97,40 @@ module \$__IL_FAKERAM7_256X34_ (
   );
 
 endmodule
+
+// The register file is read on a clock gated by the read enable, so that its
+// read data holds between reads as the port requires. Its behaviour on a read
+// clock without ren_in is not given by the platform.
+module \$__IL_FAKEREGFILE_128X64_ (
+    input         PORT_W_CLK,
+    input         PORT_W_WR_EN,
+    input  [ 6:0] PORT_W_ADDR,
+    input  [63:0] PORT_W_WR_DATA,
+    input         PORT_R_CLK,
+    input         PORT_R_RD_EN,
+    input  [ 6:0] PORT_R_ADDR,
+    output [63:0] PORT_R_RD_DATA
+);
+
+  wire read_clk;
+
+  ICGx1_ASAP7_75t_R read_gate (
+      .CLK (PORT_R_CLK),
+      .ENA (PORT_R_RD_EN),
+      .SE  (1'b0),
+      .GCLK(read_clk)
+  );
+
+  fakeregfile_128x64 _TECHMAP_REPLACE_ (
+      .wclk     (PORT_W_CLK),
+      .wen_in   (PORT_W_WR_EN),
+      .waddr_in (PORT_W_ADDR),
+      .wdata_in (PORT_W_WR_DATA),
+      .wmask_in ({64{1'b1}}),
+      .rclk     (read_clk),
+      .ren_in   (PORT_R_RD_EN),
+      .raddr_in (PORT_R_ADDR),
+      .rdata_out(PORT_R_RD_DATA)
+  );
+
+endmodule

@@ -5,7 +5,7 @@ set out $::env(RAM_CHECK_OUT)
 foreach lib [concat $::env(SYN_DFF_LIB) $::env(SYN_MACRO_LIBS)] {
   read_liberty -lib $lib
 }
-read_slang rtl/lib/il_clock_gate.sv rtl/lib/il_ram_1p.sv syn/ram_check_dut.sv --top il_ram_check_dut
+read_slang rtl/lib/il_clock_gate.sv rtl/lib/il_ram_1p.sv rtl/lib/il_ram_1r1w.sv syn/ram_check_dut.sv --top il_ram_check_dut
 hierarchy -check -top il_ram_check_dut
 flatten
 synth -top il_ram_check_dut -run coarse:fine

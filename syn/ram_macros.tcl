@@ -16,8 +16,9 @@ proc selection_pattern {path} {
 }
 
 # Arrays above the flow limit go to the fakeram macros, 34 bits or less to the
-# side-row macro. An array the macros cannot take stays in flip-flops and is
-# listed as over_limit in the report.
+# side-row macro. An array with separate read and write addresses is left by
+# the one-port macros and goes to the register file instead. An array that no
+# macro can take stays in flip-flops and is listed as over_limit in the report.
 proc map_ram_macros {report} {
   set library $::ram_macro_dir/fakeram.txt
   set memories {}
@@ -28,13 +29,17 @@ proc map_ram_macros {report} {
     set depth [rtlil::get_param -uint $module $cell SIZE]
     if {$width * $depth <= $::ram_macro_max_bits} {
       lappend memories [list $module $cell $depth $width flops]
-    } elseif {$width <= 34} {
+      continue
+    }
+    if {$width <= 34} {
       memory_libmap -lib $library -D SIDE_ROW [selection_pattern $path]
-      lappend memories [list $module $cell $depth $width macro]
     } else {
       memory_libmap -lib $library [selection_pattern $path]
-      lappend memories [list $module $cell $depth $width macro]
     }
+    if {[lsearch -exact [selection_list t:\$mem_v2] $path] >= 0} {
+      memory_libmap -lib $library -D REGISTER_FILE [selection_pattern $path]
+    }
+    lappend memories [list $module $cell $depth $width macro]
   }
   techmap -map $::ram_macro_dir/fakeram_map.v
 

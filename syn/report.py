@@ -28,7 +28,7 @@ def cell_counts(module):
         raise ReportError("stat.json has no cell types")
     flops = sum(n for cell, n in counts.items() if cell.startswith(("DFF", "ASYNC_DFF", "SDF")))
     gates = sum(n for cell, n in counts.items() if cell.startswith("ICG"))
-    macros = sum(n for cell, n in counts.items() if cell.startswith("fakeram"))
+    macros = sum(n for cell, n in counts.items() if cell.startswith(("fakeram", "fakeregfile")))
     return flops, gates, macros
 
 

@@ -1,8 +1,12 @@
 // Simulation models of the platform cells that have none usable here. The
 // fakeram models write like the platform models and drive X after a clock
 // without ce_in, so a mapping that passes on stale macro data fails in
-// simulation. The Liberty file gives the clock gate as a state table, which
-// Yosys cannot turn into a model.
+// simulation. The platform model of the register file has the pins of a
+// one-port macro, so its model here follows the Liberty pins. It writes the
+// bits whose wmask_in bit is set, returns the old word when the address being
+// written is read, and drives X after a read clock without ren_in. The Liberty
+// file gives the clock gate as a state table, which Yosys cannot turn into a
+// model.
 module fakeram7_256x256 (
     output reg [255:0] rd_out,
     input      [  7:0] addr_in,
@@ -43,6 +47,31 @@ module fakeram7_256x34 (
     end else begin
       rd_out <= 'x;
     end
+  end
+
+endmodule
+
+module fakeregfile_128x64 (
+    output reg [63:0] rdata_out,
+    input      [ 6:0] raddr_in,
+    input      [ 6:0] waddr_in,
+    input      [63:0] wdata_in,
+    input      [63:0] wmask_in,
+    input             wen_in,
+    input             ren_in,
+    input             wclk,
+    input             rclk
+);
+
+  reg [63:0] mem[128];
+
+  always @(posedge wclk) begin
+    if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+  end
+
+  always @(posedge rclk) begin
+    if (ren_in) rdata_out <= mem[raddr_in];
+    else rdata_out <= 'x;
   end
 
 endmodule

@@ -86,7 +86,7 @@ for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_21112
 done
 dff_lib=$nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 std_libs+=("$dff_lib")
-macro_libs=("$nldm/fakeram7_256x256.lib" "$nldm/fakeram7_256x34.lib")
+macro_libs=("$nldm/fakeram7_256x256.lib" "$nldm/fakeram7_256x34.lib" "$nldm/fakeregfile_128x64.lib")
 for lib in "$dff_lib" "${macro_libs[@]}"; do
   [ -f "$lib" ] || fail "$lib not found"
 done
@@ -95,21 +95,21 @@ export SYN_TOP=$top SYN_MODE=$mode SYN_OUT=$out SYN_FILELIST=$filelist \
   SYN_SLANG_ARGS=$slang_args SYN_PERIOD=$period SYN_DFF_LIB=$dff_lib \
   SYN_STD_LIBS="${std_libs[*]}" SYN_MACRO_LIBS="${macro_libs[*]}"
 
-# the macro mapping must behave as the wrapper, checked by simulation
-ram_out=build/syn/ram_check
+# the macro mapping must behave as the wrappers, checked by simulation
+ram_out=$out/ram_check
 mkdir -p "$ram_out"
 rm -f "$ram_out"/{mapped.v,memories.txt,sim,run.log}
 RAM_CHECK_OUT=$ram_out yosys -q -l "$ram_out/yosys.log" -c syn/ram_check.tcl >/dev/null 2>&1 ||
   fail "RAM mapping for the check failed, see $ram_out/yosys.log"
-[ "$(grep -c ' macro$' "$ram_out/memories.txt")" -eq 2 ] ||
+[ "$(grep -c ' macro$' "$ram_out/memories.txt")" -eq 3 ] ||
   fail "the RAM check arrays were not mapped to macros, see $ram_out/memories.txt"
 iverilog -g2012 -o "$ram_out/sim" syn/ram_check_tb.sv syn/sim_models.v "$ram_out/mapped.v" syn/ram_check_dut.sv \
-  rtl/lib/il_clock_gate.sv rtl/lib/il_ram_1p.sv >"$ram_out/build.log" 2>&1 || fail "RAM check build failed, see $ram_out/build.log"
+  rtl/lib/il_clock_gate.sv rtl/lib/il_ram_1p.sv rtl/lib/il_ram_1r1w.sv >"$ram_out/build.log" 2>&1 || fail "RAM check build failed, see $ram_out/build.log"
 timeout 300 vvp -n "$ram_out/sim" >"$ram_out/run.log" 2>&1 || fail "RAM check run failed, see $ram_out/run.log"
 if ! grep -q '^TEST PASSED' "$ram_out/run.log" || grep -q 'TEST FAILED' "$ram_out/run.log"; then
-  fail "RAM macro mapping differs from il_ram_1p, see $ram_out/run.log"
+  fail "RAM macro mapping differs from the RAM wrappers, see $ram_out/run.log"
 fi
-echo "synth: RAM macro mapping matches il_ram_1p ($(grep '^TEST PASSED' "$ram_out/run.log"))"
+echo "synth: RAM macro mapping matches il_ram_1p and il_ram_1r1w ($(grep '^TEST PASSED' "$ram_out/run.log"))"
 
 echo "synth: $block (top $top), $jobs parallel abc jobs, logs in $out"
 rm -f "$out"/abc_*

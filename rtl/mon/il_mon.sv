@@ -71,13 +71,11 @@ module il_mon
   target_e                                       target_now;
   logic                                          read_only_now;
   logic       [         INDEX_W-1:0]             index_now;
-  target_e                                       target;
   logic                                          read_only;
   logic       [         INDEX_W-1:0]             index;
   logic       [PATTERN_OFFSET_W-1:0]             pattern_offset;
   logic       [    WORD_INDEX_W-1:0]             pattern_row_now;
   logic       [PATTERN_OFFSET_W-1:0]             pattern_link_now;
-  logic       [    WORD_INDEX_W-1:0]             pattern_row;
   logic       [          LINK_W-1:0]             pattern_link;
   logic       [          LANE_W-1:0]             spy_lane;
   logic                                          spy_data_read;
@@ -91,6 +89,13 @@ module il_mon
   logic                                          spy_write;
   logic                                          inject_write;
   logic                                          pattern_write;
+
+  // State machine extraction would recode these one-hot, without the load
+  // enable that puts them behind a clock gate.
+  (* fsm_encoding = "none" *)
+  target_e                                       target;
+  (* fsm_encoding = "none" *)
+  logic       [    WORD_INDEX_W-1:0]             pattern_row;
 
   // unit read data
   logic       [      APB_DATA_W-1:0]             link_read_data;

@@ -189,10 +189,10 @@ module il_mon_hot
       part_q     <= '0;
     end else begin
       part_valid <= column_valid;
-      part_first <= column_group == '0;
-      part_last  <= column_group == LAST_CORE_GROUP;
       if (column_valid) begin
-        part_q <= part;
+        part_first <= column_group == '0;
+        part_last  <= column_group == LAST_CORE_GROUP;
+        part_q     <= part;
       end
     end
   end

@@ -54,6 +54,7 @@ module il_mon_rate
   logic [PLANES-1:0] column_mismatch;
   logic [COMMIT_DELAY-1:0] commit_line;
   logic [COMMIT_DELAY-1:0] parity_line;
+  logic line_shift;
   logic commit;
   logic commit_parity;
   logic [PLANES-1:0] mismatch_set;
@@ -99,11 +100,13 @@ module il_mon_rate
   end
 
   // every crossing is counted at t(N) + 41, after its last region and jet column
+  assign line_shift = release_valid || commit_line != '0;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       commit_line <= '0;
       parity_line <= '0;
-    end else begin
+    end else if (line_shift) begin
       commit_line <= {commit_line[COMMIT_DELAY-2:0], release_valid};
       parity_line <= {parity_line[COMMIT_DELAY-2:0], release_parity};
     end

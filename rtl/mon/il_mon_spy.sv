@@ -51,18 +51,18 @@ module il_mon_spy
 
   typedef logic [SPY_LINKS-1:0][LINK_W-1:0] link_select_t;
 
-  // captured input links for every base, taken modulo the link count link by link
-  function automatic link_select_t [BASES-1:0] select_table();
-    link_select_t [BASES-1:0] table_value;
-    for (int base = 0; base < BASES; base++) begin
-      for (int lane = 0; lane < SPY_LINKS; lane++) begin
-        table_value[base][lane] = LINK_W'((base + lane) % LINKS);
+  // The base is reduced by conditional subtraction of LINKS times a power of
+  // two, so that no divider or constant table is built.
+  function automatic logic [LINK_W-1:0] first_link(input logic [BASE_W-1:0] value);
+    logic [BASE_W-1:0] rest;
+    rest = value;
+    for (int shift = BASE_W - 1; shift >= 0; shift--) begin
+      if ((LINKS << shift) < BASES && rest >= BASE_W'(LINKS << shift)) begin
+        rest = rest - BASE_W'(LINKS << shift);
       end
     end
-    return table_value;
+    return LINK_W'(rest);
   endfunction
-
-  localparam link_select_t [BASES-1:0] SELECT_TABLE = select_table();
 
   trigger_e                                 trigger;
   logic                                     source_inputs;
@@ -77,6 +77,8 @@ module il_mon_spy
   logic                                     disarm_write;
   logic                                     record_start;
   logic                                     last_write;
+  logic         [   LINK_W-1:0]             start_link;
+  logic         [     LINK_W:0]             lane_link;
   link_select_t                             link_select;
   logic         [SPY_LINKS-1:0][WORD_W-1:0] capture;
 
@@ -151,10 +153,18 @@ module il_mon_spy
     end
   end
 
-  assign done_event  = last_write && !arm_write && !disarm_write;
+  assign done_event = last_write && !arm_write && !disarm_write;
 
   // port words, one cycle ahead of the phase they are written at
-  assign link_select = SELECT_TABLE[base];
+  assign start_link = first_link(base);
+
+  always_comb begin
+    for (int lane = 0; lane < SPY_LINKS; lane++) begin
+      lane_link = (LINK_W + 1)'(start_link) + (LINK_W + 1)'(lane);
+      link_select[lane] = lane_link >= (LINK_W + 1)'(LINKS) ?
+          LINK_W'(lane_link - (LINK_W + 1)'(LINKS)) : LINK_W'(lane_link);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (armed) begin
