@@ -20,7 +20,8 @@ module il_lnk_rx
   localparam int unsigned LINKS_PER_COLUMN = ROWS / TOWERS_PER_WORD;
   localparam int unsigned BUFFERS = 3;
   localparam int unsigned BUFFER_W = 2;
-  localparam logic [PHASE_W-1:0] RELEASE_PHASE = PHASE_W'(PHASES - 1);
+  localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(PHASES - 1);
+  localparam logic [PHASE_W-1:0] RELEASE_PHASE = LAST_PHASE;
   localparam logic [WORD_INDEX_W-1:0] LAST_GROUP = WORD_INDEX_W'(PAYLOAD_WORDS - 1);
 
   typedef logic [COLUMNS_PER_WORD-1:0][PAYLOAD_WORDS-1:0] group_map_t;
@@ -46,10 +47,6 @@ module il_lnk_rx
     return (buffer == '0) ? BUFFER_W'(BUFFERS - 1) : buffer - BUFFER_W'(1);
   endfunction
 
-  logic [LINKS-1:0][WORD_W-1:0] word_q;
-  logic [LINKS-1:0] valid_q;
-  logic [LINKS-1:0] sof_q;
-
   logic crossing_zero_held;
   logic crossing_zero_now;
   logic [BUFFER_W-1:0] buffer_held;
@@ -58,6 +55,7 @@ module il_lnk_rx
   tag_t tag_current;
   tag_t tag_last;
   logic [LINKS-1:0] write_mask;
+  logic [LINKS-1:0] write_mask_next;
   logic [LINKS-1:0] release_mask;
 
   logic release_load;
@@ -87,25 +85,6 @@ module il_lnk_rx
   logic [LINKS-1:0][SKEW_W-1:0] column_skew;
   logic [COLUMNS_PER_WORD-1:0][ROWS-1:0][TOWER_CODE_W-1:0] column_code;
   logic [COLUMNS_PER_WORD-1:0][ROWS-1:0] column_nonzero;
-
-  // input register
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      valid_q <= '0;
-      sof_q   <= '0;
-    end else begin
-      valid_q <= link_valid;
-      sof_q   <= link_sof;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int link = 0; link < LINKS; link++) begin
-      if (link_valid[link]) begin
-        word_q[link] <= link_data[link];
-      end
-    end
-  end
 
   // crossing-zero of the current slot
   assign crossing_zero_now = slot.slot_start ? slot.crossing_zero : crossing_zero_held;
@@ -147,6 +126,19 @@ module il_lnk_rx
   assign write_mask   = cfg.bank[slot.tag.epoch].link_mask[LINKS-1:0];
   assign release_mask = cfg.bank[tag_last.epoch].link_mask[LINKS-1:0];
 
+  // links surely masked in the next cycle
+  // The bank of the running epoch is never written, but the next slot may take
+  // the other bank, so at the last phase a link counts only if both banks mask it.
+  always_comb begin
+    if (!slot.running) begin
+      write_mask_next = '0;
+    end else if (slot.phase == LAST_PHASE) begin
+      write_mask_next = cfg.bank[0].link_mask[LINKS-1:0] & cfg.bank[1].link_mask[LINKS-1:0];
+    end else begin
+      write_mask_next = write_mask;
+    end
+  end
+
   // receivers
   for (genvar link = 0; link < LINKS; link++) begin : g_link
     il_lnk_rx_link #(
@@ -155,15 +147,16 @@ module il_lnk_rx
     ) u_link (
         .clk           (clk),
         .rst           (rst),
-        .word          (word_q[link]),
-        .valid         (valid_q[link]),
-        .sof           (sof_q[link]),
+        .link_data     (link_data[link]),
+        .link_valid    (link_valid[link]),
+        .link_sof      (link_sof[link]),
         .running       (slot.running),
         .slot_start    (slot.slot_start),
         .phase         (slot.phase),
         .crossing_zero (crossing_zero_now),
         .bcid          (slot.tag.bcid),
         .masked        (write_mask[link]),
+        .masked_next   (write_mask_next[link]),
         .write_buffer  (buffer_now),
         .release_load  (release_load),
         .release_masked(release_mask[link]),

@@ -14,15 +14,16 @@ module il_lnk_rx_link
 ) (
     input  logic                                                 clk,
     input  logic                                                 rst,
-    input  logic         [         WORD_W-1:0]                   word,
-    input  logic                                                 valid,
-    input  logic                                                 sof,
+    input  logic         [         WORD_W-1:0]                   link_data,
+    input  logic                                                 link_valid,
+    input  logic                                                 link_sof,
     input  logic                                                 running,
     input  logic                                                 slot_start,
     input  logic         [        PHASE_W-1:0]                   phase,
     input  logic                                                 crossing_zero,
     input  logic         [         BCID_W-1:0]                   bcid,
     input  logic                                                 masked,
+    input  logic                                                 masked_next,
     input  logic         [       BUFFER_W-1:0]                   write_buffer,
     input  logic                                                 release_load,
     input  logic                                                 release_masked,
@@ -44,6 +45,13 @@ module il_lnk_rx_link
     STATE_ALIGNED
   } link_state_e;
 
+  logic [WORD_W-1:0] word;
+  logic valid;
+  logic sof;
+  logic quiet;
+  logic [TOWERS_PER_WORD-1:0] word_load;
+  logic [TOWERS_PER_WORD-1:0] word_nonzero;
+
   link_state_e state;
   logic [POSITION_W-1:0] position;
   logic [BUFFER_W-1:0] window_buffer;
@@ -64,14 +72,51 @@ module il_lnk_rx_link
   logic last_word;
   logic frame_break;
 
-  logic [BUFFERS-1:0] complete;
-  logic [BUFFERS-1:0] crc_error;
-  logic [BUFFERS-1:0] crossing_error;
+  link_status_e frame_result;
+  link_status_e [BUFFERS-1:0] frame_status;
+  link_status_e [BUFFERS-1:0] frame_status_next;
   link_status_e verdict;
   logic [BUFFERS-1:0][SKEW_W-1:0] header_skew;
+  logic [BUFFERS-1:0][SKEW_W-1:0] header_skew_next;
 
   logic [BUFFERS-1:0][STORED_WORDS-1:0][TOWERS_PER_WORD-1:0][TOWER_CODE_W-1:0] payload;
   logic [BUFFERS-1:0][STORED_WORDS-1:0][TOWERS_PER_WORD-1:0] payload_nonzero;
+  logic [BUFFERS-1:0][STORED_WORDS-1:0][TOWERS_PER_WORD-1:0] payload_nonzero_next;
+
+  // input register
+  // A masked link that stays down cannot use the next word, so its word is not
+  // loaded. masked_next comes from il_lnk_rx and covers both banks at the last phase.
+  assign quiet = masked_next && state == STATE_DOWN && !acquire_start;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      valid <= 1'b0;
+      sof   <= 1'b0;
+    end else begin
+      valid <= link_valid;
+      sof   <= link_sof;
+    end
+  end
+
+  // a half loads only when it or its new value is nonzero
+  always_comb begin
+    for (int half = 0; half < TOWERS_PER_WORD; half++) begin
+      word_load[half] = link_valid && !quiet
+          && (link_data[half*TOWER_CODE_W+:TOWER_CODE_W] != '0 || word[half*TOWER_CODE_W+:TOWER_CODE_W] != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      word <= '0;
+    end else begin
+      for (int half = 0; half < TOWERS_PER_WORD; half++) begin
+        if (word_load[half]) begin
+          word[half*TOWER_CODE_W+:TOWER_CODE_W] <= link_data[half*TOWER_CODE_W+:TOWER_CODE_W];
+        end
+      end
+    end
+  end
 
   // frame position
   assign header_seen = valid && sof;
@@ -142,21 +187,61 @@ module il_lnk_rx_link
   end
 
   // header phase per buffer, which is the skew of an aligned frame
-  always_ff @(posedge clk) begin
-    if (header_accept) begin
-      header_skew[write_buffer] <= SKEW_W'(phase);
+  // An aligned link repeats its phase, so the register loads only on a change.
+  always_comb begin
+    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+      header_skew_next[buffer] = (write_buffer == BUFFER_W'(buffer)) ? SKEW_W'(phase) : header_skew[buffer];
     end
   end
 
-  // payload buffers, zero towers leave their data flops alone
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      header_skew <= {BUFFERS{SKEW_NONE}};
+    end else if (header_accept && header_skew_next != header_skew) begin
+      header_skew <= header_skew_next;
+    end
+  end
+
+  // payload buffers
+  // Tower data loads only when nonzero and is read behind its flag. The flags of
+  // a buffer load together, and only when one of them changes.
+  always_comb begin
+    for (int half = 0; half < TOWERS_PER_WORD; half++) begin
+      word_nonzero[half] = word[half*TOWER_CODE_W+:TOWER_CODE_W] != '0;
+    end
+  end
+
+  always_comb begin
+    payload_nonzero_next = payload_nonzero;
+    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+      for (int index = 0; index < STORED_WORDS; index++) begin
+        if (payload_accept && window_buffer == BUFFER_W'(buffer)
+            && position == POSITION_W'(index + 1)) begin
+          payload_nonzero_next[buffer][index] = word_nonzero;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      payload_nonzero <= '0;
+    end else begin
+      for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+        if (payload_nonzero_next[buffer] != payload_nonzero[buffer]) begin
+          payload_nonzero[buffer] <= payload_nonzero_next[buffer];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int buffer = 0; buffer < BUFFERS; buffer++) begin
       for (int index = 0; index < STORED_WORDS; index++) begin
         if (payload_accept && window_buffer == BUFFER_W'(buffer)
             && position == POSITION_W'(index + 1)) begin
           for (int half = 0; half < TOWERS_PER_WORD; half++) begin
-            payload_nonzero[buffer][index][half] <= word[half*TOWER_CODE_W+:TOWER_CODE_W] != '0;
-            if (word[half*TOWER_CODE_W+:TOWER_CODE_W] != '0) begin
+            if (word_nonzero[half]) begin
               payload[buffer][index][half] <= word[half*TOWER_CODE_W+:TOWER_CODE_W];
             end
           end
@@ -165,39 +250,41 @@ module il_lnk_rx_link
     end
   end
 
-  // frame verdict per buffer
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      complete <= '0;
-      crc_error <= '0;
-      crossing_error <= '0;
+  // frame verdict per buffer, down from the start of its slot until its last word
+  always_comb begin
+    if (state == STATE_ALIGNED) begin
+      if (!crc_match) begin
+        frame_result = LINK_CRC_ERR;
+      end else if (header_mismatch) begin
+        frame_result = LINK_BCID_ERR;
+      end else begin
+        frame_result = LINK_GOOD;
+      end
     end else begin
-      for (int buffer = 0; buffer < BUFFERS; buffer++) begin
-        if (last_word && window_buffer == BUFFER_W'(buffer)) begin
-          complete[buffer] <= state == STATE_ALIGNED || acquire_pass;
-          crc_error[buffer] <= state == STATE_ALIGNED && !crc_match;
-          crossing_error[buffer] <= state == STATE_ALIGNED && header_mismatch;
-        end else if (slot_start && write_buffer == BUFFER_W'(buffer)) begin
-          complete[buffer] <= 1'b0;
-        end
+      frame_result = acquire_pass ? LINK_GOOD : LINK_DOWN;
+    end
+
+    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+      if (last_word && window_buffer == BUFFER_W'(buffer)) begin
+        frame_status_next[buffer] = frame_result;
+      end else if (slot_start && write_buffer == BUFFER_W'(buffer)) begin
+        frame_status_next[buffer] = LINK_DOWN;
+      end else begin
+        frame_status_next[buffer] = frame_status[buffer];
       end
     end
   end
 
-  // release register
-  always_comb begin
-    if (release_masked) begin
-      verdict = LINK_MASKED;
-    end else if (!complete[release_buffer]) begin
-      verdict = LINK_DOWN;
-    end else if (crc_error[release_buffer]) begin
-      verdict = LINK_CRC_ERR;
-    end else if (crossing_error[release_buffer]) begin
-      verdict = LINK_BCID_ERR;
-    end else begin
-      verdict = LINK_GOOD;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      frame_status <= {BUFFERS{LINK_DOWN}};
+    end else if (frame_status_next != frame_status) begin
+      frame_status <= frame_status_next;
     end
   end
+
+  // release register
+  assign verdict = release_masked ? LINK_MASKED : frame_status[release_buffer];
 
   always_ff @(posedge clk) begin
     if (rst) begin

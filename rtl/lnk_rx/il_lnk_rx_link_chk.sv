@@ -9,6 +9,7 @@ module il_lnk_rx_link_chk
     input logic                          rst,
     input logic                          valid,
     input logic                          sof,
+    input logic                          quiet,
     input logic                          slot_start,
     input logic         [  BUFFER_W-1:0] write_buffer,
     input logic         [  BUFFER_W-1:0] window_buffer,
@@ -47,6 +48,7 @@ module il_lnk_rx_link_chk
   logic [BUFFER_W-1:0] write_target;
   logic frame_verdict;
   logic one_frame;
+  logic quiet_last;
 
   // frames as they arrive, independent of the receiver
   assign frame_now = (valid && sof) ? frame_count + ID_W'(1) : frame_count;
@@ -131,6 +133,19 @@ module il_lnk_rx_link_chk
       !(last_word && slot_start && window_buffer == write_buffer))
   else $error("slot start reopens a buffer in the cycle its frame completes");
 
+  // skipped input loads
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      quiet_last <= 1'b0;
+    end else begin
+      quiet_last <= quiet;
+    end
+  end
+
+  skipped_word_unused :
+  assert property (@(posedge clk) disable iff (rst) !(quiet_last && write_any))
+  else $error("input word used in the cycle after its load was skipped");
+
   // state
   position_in_frame :
   assert property (@(posedge clk) disable iff (rst) position <= POSITION_W'(PAYLOAD_WORDS))
@@ -147,6 +162,7 @@ bind il_lnk_rx_link il_lnk_rx_link_chk u_link_chk (
     .rst           (rst),
     .valid         (valid),
     .sof           (sof),
+    .quiet         (quiet),
     .slot_start    (slot_start),
     .write_buffer  (write_buffer),
     .window_buffer (window_buffer),

@@ -713,9 +713,64 @@ module tb_lnk_rx
     ));
   endfunction
 
+  // receivers of masked links hold still
+  // A receiver that is down, on a link masked in both banks, must keep its input
+  // word, nonzero flags, tower data and header phases whatever the link carries.
+  logic [LINKS-1:0] still_due;
+  logic [LINKS-1:0] still_offered;
+  logic [LINKS-1:0] still_moved;
+  int still_cycles;
+  int still_offers;
+
+  for (genvar link = 0; link < LINKS; link++) begin : g_still
+    localparam int unsigned COLUMN = link / LINKS_PER_COLUMN;
+    localparam int unsigned STORED =
+        (COLS <= COLUMN) ? 0 :
+        ((COLS - COLUMN + COLUMNS_PER_WORD - 1) / COLUMNS_PER_WORD > PAYLOAD_WORDS) ? PAYLOAD_WORDS :
+        (COLS - COLUMN + COLUMNS_PER_WORD - 1) / COLUMNS_PER_WORD;
+    localparam int unsigned FLAGS = 3 * STORED * TOWERS_PER_WORD;
+
+    logic due_last;
+    logic offered_last;
+    logic [WORD_W-1:0] word_last;
+    logic [FLAGS-1:0] nonzero_last;
+    logic [FLAGS*TOWER_CODE_W-1:0] payload_last;
+    logic [3*SKEW_W-1:0] skew_last;
+
+    always @(posedge clk) begin
+      due_last <= !rst && slot.running && cfg.bank[0].link_mask[link] && cfg.bank[1].link_mask[link]
+          && u_lnk_rx.g_link[link].u_link.state == '0;
+      offered_last <= link_valid[link] && link_data[link] != '0;
+      word_last <= u_lnk_rx.g_link[link].u_link.word;
+      nonzero_last <= u_lnk_rx.g_link[link].u_link.payload_nonzero;
+      payload_last <= u_lnk_rx.g_link[link].u_link.payload;
+      skew_last <= u_lnk_rx.g_link[link].u_link.header_skew;
+    end
+
+    assign still_due[link] = due_last;
+    assign still_offered[link] = due_last && offered_last;
+    assign still_moved[link] = due_last
+        && (word_last != u_lnk_rx.g_link[link].u_link.word
+        || nonzero_last != u_lnk_rx.g_link[link].u_link.payload_nonzero
+        || payload_last != u_lnk_rx.g_link[link].u_link.payload
+        || skew_last != u_lnk_rx.g_link[link].u_link.header_skew);
+  end
+
+  function automatic void check_still();
+    /* verilator unroll_disable */
+    for (int link = 0; link < LINKS; link++) begin
+      still_cycles += int'(still_due[link]);
+      still_offers += int'(still_offered[link]);
+      if (still_moved[link]) begin
+        report($sformatf("link %0d masked in both banks and down, but its receiver loaded", link));
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (cycle >= 0) begin
       end_cycle();
+      check_still();
     end
     cycle++;
     begin_cycle();
@@ -1046,6 +1101,8 @@ module tb_lnk_rx
     $display("injected links %0d (%0d on down or masked links), wraps %0d", injected_seen,
              injected_masked_or_down, wraps_seen);
     $display("frames taken in the first cycle after reset %0d", frames_after_reset);
+    $display("masked receivers held still for %0d link cycles, %0d of them with a nonzero word",
+             still_cycles, still_offers);
     /* verilator unroll_disable */
     for (int skew = 0; skew < SKEWS; skew++) begin
       $display("skew %0d acquired %0d times", skew, model.acquired[skew]);
@@ -1073,6 +1130,9 @@ module tb_lnk_rx
     end
     if (wraps_seen == 0) begin
       report("no crossing-counter wrap checked");
+    end
+    if (still_offers == 0) begin
+      report("no masked receiver offered a nonzero word");
     end
     if (restarts_done == 0 || resets_done < 5 || commits_done < 4) begin
       report("restart, reset or commit cases not exercised");

@@ -140,11 +140,16 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   `make power` has not yet run as one target, and no figure exists for the
   whole design with its 45 SRAM macros.
 - Some registers still have no usable load enable and so no clock gate:
-  `payload_nonzero` in il_lnk_rx (1,728 flip-flops, enables of two bits each),
-  `entry_code` in il_out_fmt (768, written one code at a time), the scratch
-  register and four event counters of il_ctl (160), and small groups in
-  il_mon and il_ro_buf. The link buffer words are gated but written every
-  crossing even when zero.
+  `entry_code` in il_out_fmt (768 flip-flops, written one code at a time), the
+  scratch register and four event counters of il_ctl (160), and small groups in
+  il_mon and il_ro_buf.
+- In il_lnk_rx the valid, start-of-frame, state and position registers (eight
+  flip-flops a link) are not gated. The input word of a link masked in only one
+  bank still loads at phase 8, because the epoch of the next slot is not known
+  there. Skipping the input word of a masked receiver relies on il_ctl never
+  writing the bank of the running epoch. `skipped_word_unused` checks that in
+  simulation only, because no proof reads the unit checkers. The power ratio
+  has not been measured again since this change.
 - `make synth` of the whole design reports a failure: il_mon's spy buffer
   (144 by 128 bits, one read and one write port, which the one-port fakeram
   macros cannot take) and a 256 by 24 constant table stay in flip-flops above
