@@ -76,9 +76,10 @@ Accepts and events
 A carried-a-crossing flag per slot age, shifted at every slot start, tells which
 of the last U slots carried a crossing. Flags reset to 0, so slots before the
 start read as empty. In every cycle the window check is evaluated for both
-configuration banks and registered, so at the slot start the settings of the
-accept's sample cycle are used. A window is in error when L is above U, when
-L − W + 1 is below 4, or when one of its slots did not carry a crossing.
+configuration banks, and its registers reload whenever a result differs from
+the stored one, so at the slot start the settings of the accept's sample cycle
+are used. A window is in error when L is above U, when L − W + 1 is below 4, or
+when one of its slots did not carry a crossing.
 
 At an accept the event takes the next event number and needs one crossing of
 space for a window error, W otherwise. It is dropped when the occupancy plus
@@ -158,6 +159,50 @@ increment that meets a clearing write leaves 1. Unlisted addresses and writes to
 ``RO_OCCUPANCY`` answer with an error. A drop pulses
 ``irq_event[IRQ_DERAND_OVERFLOW]`` and a kept window error pulses
 ``irq_event[IRQ_WINDOW_ERROR]``.
+
+Storage and clock gating
+------------------------
+
+Synthesis gates the clock of every group of at least eight flip-flops that
+share one load enable. The wide registers (staging register, load buffer, held
+crossing, lane select stages and output queue words) load only with their
+data. The control registers below are written so that each group shares one
+enable and loads only when its content can change. Their next values are formed
+without a multiplexer back from the register, because synthesis would split
+such a register off the group with an enable of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Registers
+     - Module
+     - Flip-flops
+     - Loads when
+   * - ``pre_error``, ``pre_window``, ``pre_latency``
+     - ``il_ro_buf_accept``
+     - 24
+     - a window check result differs from the stored one, and in every reset
+       cycle
+   * - ``occupancy``
+     - ``il_ro_buf_accept``
+     - 8
+     - an event is kept or a release is due
+   * - ``write_pointer``, ``read_pointer``, ``stored``, ``valid``
+     - ``il_ro_buf_fifo``, per queue
+     - 20
+     - a push, a load of the output word or a pop
+   * - ``queue_head``, ``queue_tail``, ``queue_count``, ``queue_lasts``
+     - ``il_ro_buf_zs``
+     - 18
+     - a beat enters or leaves the output queue
+
+Synthesis takes ``queue_head`` into the read port of the output queue, where
+its four flip-flops stay without a gate. Groups of fewer than eight
+flip-flops with no partner on their enable keep the enable multiplexer: the
+sequencer states, the row and crossing counters of ``il_ro_buf_copy`` and
+``il_ro_buf_load``, ``available``, ``release_size_q`` and the single-bit flags.
+``make synth BLOCK=il_ro_buf`` puts 34,132 of the 34,196 flip-flops behind one
+of 197 clock gates.
 
 Checks
 ------

@@ -51,6 +51,7 @@ module il_ctl_regs
   logic     [     IRQ_W-1:0] irq_enable_d;
   logic     [APB_DATA_W-1:0] scratch_q;
   logic     [APB_DATA_W-1:0] scratch_d;
+  logic                      scratch_write;
   counter_t                  zero_ignored_count_q;
   counter_t                  zero_ignored_count_d;
   counter_t                  defer_count_q;
@@ -59,6 +60,14 @@ module il_ctl_regs
   counter_t                  commit_count_d;
   counter_t                  refused_count_q;
   counter_t                  refused_count_d;
+  logic                      zero_ignored_count_load;
+  logic                      defer_count_load;
+  logic                      commit_count_load;
+  logic                      refused_count_load;
+  logic                      zero_ignored_count_clear;
+  logic                      defer_count_clear;
+  logic                      commit_count_clear;
+  logic                      refused_count_clear;
   logic                      irq_q;
 
   for (genvar i = 0; i < APB_DATA_W / 8; i++) begin : g_byte_mask
@@ -284,22 +293,28 @@ module il_ctl_regs
   assign irq_enable_d = control_write && word == WORD_IRQ_ENABLE ?
       (irq_enable_q & ~byte_mask[IRQ_W-1:0]) | (write_data[IRQ_W-1:0] & byte_mask[IRQ_W-1:0]) :
       irq_enable_q;
-  assign scratch_d = control_write && word == WORD_SCRATCH ?
-      (scratch_q & ~byte_mask) | (write_data & byte_mask) : scratch_q;
+  assign scratch_write = control_write && word == WORD_SCRATCH;
+  assign scratch_d = scratch_write ? (scratch_q & ~byte_mask) | (write_data & byte_mask) : scratch_q;
 
   // counters, cleared by any write
+  assign zero_ignored_count_clear = control_write && word == WORD_CZ_IGNORED_COUNT;
+  assign defer_count_clear = control_write && word == WORD_DEFER_COUNT;
+  assign commit_count_clear = control_write && word == WORD_COMMIT_COUNT;
+  assign refused_count_clear = control_write && word == WORD_REFUSED_COUNT;
+
   assign zero_ignored_count_d = count_next(
-      zero_ignored_count_q, control_write && word == WORD_CZ_IGNORED_COUNT, zero_ignored
+      zero_ignored_count_q, zero_ignored_count_clear, zero_ignored
   );
-  assign defer_count_d = count_next(
-      defer_count_q, control_write && word == WORD_DEFER_COUNT, defer
-  );
-  assign commit_count_d = count_next(
-      commit_count_q, control_write && word == WORD_COMMIT_COUNT, commit
-  );
-  assign refused_count_d = count_next(
-      refused_count_q, control_write && word == WORD_REFUSED_COUNT, refuse
-  );
+  assign defer_count_d = count_next(defer_count_q, defer_count_clear, defer);
+  assign commit_count_d = count_next(commit_count_q, commit_count_clear, commit);
+  assign refused_count_d = count_next(refused_count_q, refused_count_clear, refuse);
+
+  // The scratch bytes and the counters load only on a write or their event,
+  // so that each of them has one enable and is clock gated.
+  assign zero_ignored_count_load = zero_ignored_count_clear || zero_ignored;
+  assign defer_count_load = defer_count_clear || defer;
+  assign commit_count_load = commit_count_clear || commit;
+  assign refused_count_load = refused_count_clear || refuse;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -318,11 +333,23 @@ module il_ctl_regs
       commit_request_q <= commit_request_d;
       irq_status_q <= irq_status_d;
       irq_enable_q <= irq_enable_d;
-      scratch_q <= scratch_d;
-      zero_ignored_count_q <= zero_ignored_count_d;
-      defer_count_q <= defer_count_d;
-      commit_count_q <= commit_count_d;
-      refused_count_q <= refused_count_d;
+      for (int i = 0; i < APB_DATA_W / 8; i++) begin
+        if (scratch_write && strobe[i]) begin
+          scratch_q[8*i+:8] <= write_data[8*i+:8];
+        end
+      end
+      if (zero_ignored_count_load) begin
+        zero_ignored_count_q <= zero_ignored_count_d;
+      end
+      if (defer_count_load) begin
+        defer_count_q <= defer_count_d;
+      end
+      if (commit_count_load) begin
+        commit_count_q <= commit_count_d;
+      end
+      if (refused_count_load) begin
+        refused_count_q <= refused_count_d;
+      end
       irq_q <= |(irq_status_d & irq_enable_d);
     end
   end

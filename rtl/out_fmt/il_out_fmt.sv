@@ -46,7 +46,7 @@ module il_out_fmt
   tag_t                                      entry_tag        [ENTRIES];
   logic                                      entry_seen       [ENTRIES];
   logic [LINKS-1:0]                          entry_bad        [ENTRIES];
-  logic [REGIONS-1:0][REGION_CODE_W-1:0]     entry_code       [ENTRIES];
+  logic [REGION_ROWS-1:0][REGION_CODE_W-1:0] entry_code       [ENTRIES][REGION_ROWS];
   logic                                      entry_has_regions[ENTRIES];
   logic                                      entry_has_sum    [ENTRIES];
   logic [TOTAL_ET_W-1:0]                     entry_total      [ENTRIES];
@@ -104,10 +104,19 @@ module il_out_fmt
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (region.valid) begin
-      for (int row = 0; row < REGION_ROWS; row++) begin
-        entry_code[region_entry][row*REGION_ROWS+int'(region.region_col)] <= region.code[row];
+  // One load per entry and region column, so that every column of codes
+  // shares one enable and can be clock gated. Codes are stored by column.
+  logic [ENTRIES-1:0][REGION_ROWS-1:0] code_load;
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_code_entry
+    for (genvar region_col = 0; region_col < REGION_ROWS; region_col++) begin : g_code_col
+      assign code_load[entry][region_col] = region.valid && region_entry == ENTRY_W'(entry)
+          && region.region_col == REGION_INDEX_W'(region_col);
+
+      always_ff @(posedge clk) begin
+        if (code_load[entry][region_col]) begin
+          entry_code[entry][region_col] <= region.code;
+        end
       end
     end
   end
@@ -207,7 +216,7 @@ module il_out_fmt
       if (entry_has_regions[frame_entry]) begin
         region_bits[(index/OUT_REGION_CODES_PER_WORD)*WORD_W
                     +(index%OUT_REGION_CODES_PER_WORD)*REGION_CODE_W+:REGION_CODE_W] =
-            entry_code[frame_entry][index];
+            entry_code[frame_entry][index%REGION_ROWS][index/REGION_ROWS];
       end
     end
     for (int word = 0; word < REGION_WORDS; word++) begin

@@ -35,6 +35,10 @@ module il_ro_buf_accept
   logic [1:0] pre_error;
   logic [1:0][WINDOW_W-1:0] pre_window;
   logic [1:0][LATENCY_W-1:0] pre_latency;
+  logic [1:0] pre_error_next;
+  logic [1:0][WINDOW_W-1:0] pre_window_next;
+  logic [1:0][LATENCY_W-1:0] pre_latency_next;
+  logic pre_load;
   logic [EVENT_NUMBER_W-1:0] next_number;
   logic drop_pending;
   logic [WINDOW_W-1:0] release_size_q;
@@ -46,6 +50,7 @@ module il_ro_buf_accept
   logic fits;
   logic kept;
   logic [OCCUPANCY_W-1:0] occupancy_next;
+  logic occupancy_load;
 
   // Carried-a-crossing flags by age: bit a is the slot a + 1 slots before the
   // next one. Flags reset to 0, so slots before the start read as empty.
@@ -63,7 +68,7 @@ module il_ro_buf_accept
   // Window checks for both banks, one cycle ahead of the slot start, so the
   // settings of the accept's sample cycle are used and the flag lookups are
   // off the occupancy path.
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int epoch = 0; epoch < 2; epoch++) begin
       logic [LATENCY_W-1:0] latency;
       logic [WINDOW_W-1:0] width;
@@ -80,9 +85,22 @@ module il_ro_buf_accept
           bad = 1'b1;
         end
       end
-      pre_error[epoch]   <= bad;
-      pre_window[epoch]  <= width;
-      pre_latency[epoch] <= latency;
+      pre_error_next[epoch]   = bad;
+      pre_window_next[epoch]  = width;
+      pre_latency_next[epoch] = latency;
+    end
+  end
+
+  // The checks are reloaded only when one of them changes, so that they can
+  // be clock gated. Every reset cycle reloads them, as they have no reset.
+  assign pre_load = rst || pre_error_next != pre_error || pre_window_next != pre_window
+      || pre_latency_next != pre_latency;
+
+  always_ff @(posedge clk) begin
+    if (pre_load) begin
+      pre_error   <= pre_error_next;
+      pre_window  <= pre_window_next;
+      pre_latency <= pre_latency_next;
     end
   end
 
@@ -132,6 +150,7 @@ module il_ro_buf_accept
   end
 
   assign occupancy_next = (kept ? grown : occupancy) - OCCUPANCY_W'(release_size_q);
+  assign occupancy_load = kept || release_size_q != '0;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -139,7 +158,9 @@ module il_ro_buf_accept
       throttle <= 1'b0;
       throttle_last <= 1'b0;
     end else begin
-      occupancy <= occupancy_next;
+      if (occupancy_load) begin
+        occupancy <= occupancy_next;
+      end
       if (occupancy_next >= high_mark) begin
         throttle <= 1'b1;
       end else if (occupancy_next <= low_mark) begin

@@ -21,6 +21,9 @@ module il_ro_buf_fifo #(
   logic [ ADDR_W-1:0] read_pointer;
   logic [COUNT_W-1:0] stored;
   logic               load;
+  logic               update;
+  logic [ ADDR_W-1:0] write_pointer_next;
+  logic [ ADDR_W-1:0] read_pointer_next;
 
   // the output word is the read data of the array, which holds until the next read
   assign load  = stored != '0 && (!valid || pop);
@@ -40,25 +43,26 @@ module il_ro_buf_fifo #(
       .read_data    (data)
   );
 
+  // Pointers, count and valid share one enable, so that the idle queue is
+  // clock gated. Their next values hold without a mux back from the register,
+  // because synthesis would split such a register off into a group of its own.
+  assign update = push || load || pop;
+  assign write_pointer_next = (push && write_pointer == ADDR_W'(DEPTH - 1)) ? '0
+      : write_pointer + ADDR_W'(push);
+  assign read_pointer_next = (load && read_pointer == ADDR_W'(DEPTH - 1)) ? '0
+      : read_pointer + ADDR_W'(load);
+
   always_ff @(posedge clk) begin
     if (rst) begin
       write_pointer <= '0;
       read_pointer <= '0;
       stored <= '0;
       valid <= 1'b0;
-    end else begin
-      if (push) begin
-        write_pointer <= (write_pointer == ADDR_W'(DEPTH - 1)) ? '0 : write_pointer + 1'b1;
-      end
-      if (load) begin
-        read_pointer <= (read_pointer == ADDR_W'(DEPTH - 1)) ? '0 : read_pointer + 1'b1;
-      end
+    end else if (update) begin
+      write_pointer <= write_pointer_next;
+      read_pointer <= read_pointer_next;
       stored <= stored + COUNT_W'(push) - COUNT_W'(load);
-      if (load) begin
-        valid <= 1'b1;
-      end else if (pop) begin
-        valid <= 1'b0;
-      end
+      valid <= load || (valid && !pop);
     end
   end
 

@@ -316,19 +316,16 @@ module il_ro_buf_zs
     end
   end
 
+  // one enable for the queue state, which holds without a mux back from the register
   always_ff @(posedge clk) begin
     if (rst) begin
       queue_head  <= '0;
       queue_tail  <= '0;
       queue_count <= '0;
       queue_lasts <= '0;
-    end else begin
-      if (to_queue) begin
-        queue_tail <= queue_tail + 1'b1;
-      end
-      if (from_queue) begin
-        queue_head <= queue_head + 1'b1;
-      end
+    end else if (to_queue || from_queue) begin
+      queue_tail <= queue_tail + QUEUE_W'(to_queue);
+      queue_head <= queue_head + QUEUE_W'(from_queue);
       queue_count <= queue_count + QUEUE_COUNT_W'(to_queue) - QUEUE_COUNT_W'(from_queue);
       queue_lasts <= queue_lasts + QUEUE_COUNT_W'(to_queue && stage_word.last)
           - QUEUE_COUNT_W'(from_queue && queue[queue_head].last);

@@ -139,10 +139,13 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   netlist of the other units, before il_ro_buf and il_mon were in the top.
   `make power` has not yet run as one target, and no figure exists for the
   whole design with its 45 SRAM macros.
-- Some registers still have no usable load enable and so no clock gate:
-  `entry_code` in il_out_fmt (768 flip-flops, written one code at a time), the
-  scratch register and four event counters of il_ctl (160), and small groups in
-  il_mon and il_ro_buf.
+- Some registers still have no usable load enable and so no clock gate: small
+  groups in il_mon, 64 flip-flops of il_ro_buf in groups below eight (sequencer
+  states, row and crossing counters, and the output queue head, which synthesis
+  moves into the read port of its array), 109 of il_ctl (among them the 32-bit
+  APB read data register, cleared in every cycle) and 153 of il_out_fmt (128 of
+  them `obj_data`, which changes in every cycle of a frame). Figures from `make
+  synth BLOCK=il_<unit>`.
 - In il_lnk_rx the valid, start-of-frame, state and position registers (eight
   flip-flops a link) are not gated. The input word of a link masked in only one
   bank still loads at phase 8, because the epoch of the next slot is not known
