@@ -167,14 +167,21 @@ pinned down and matters:
 
 * an access that would queue behind an in-block monitoring access,
 * a write whose window overlaps a change of the same register by the unit,
+  except a clearing write meeting a step of a counter or of
+  ``SELFCHECK_STATUS``, for which the model tries every cycle of both windows
+  (the write first in a common cycle) and writes the read that follows as
+  ``<data>/<mask>`` over the values the orders allow,
 * a ``HOT_CTRL`` write that may complete before or after the release of a
   crossing, or after the release of a crossing that ends a window and before
-  its map update,
+  its map update, except with a window of one crossing and a write that keeps
+  the value,
 * an ``INJECT_CTRL`` or ``INJECT_SELECT`` write that may complete either
   before or after t(N) of a crossing, or a ``PATTERN`` write that may be
   refused or not,
 * an arming ``SPY_CTRL`` write that may complete before or after the phase 0,
-  test pulse or link-error release that would trigger it, and a ``SPY_CTRL``
+  test pulse or link-error release that would trigger it (a case may instead
+  name the order, so that each run checks one of the two captures), two
+  captures that overlap, and a ``SPY_CTRL``
   write without byte 0 while the buffer is armed,
 * a ``force_flags`` line that covers part of the flag cycles of a crossing
   with flags in that plane,
@@ -214,11 +221,25 @@ other accept is taken as not dropped. A reset before that block ends the stream
 after the beat count, so the events sent by then are written as ``event`` lines
 and the one in progress as a ``partial`` line.
 
+A ``Ready`` with a schedule holds ``m_axis_tready`` low over given blocks and
+names drained blocks, by which the stream must have sent every event accepted
+before them. The model then keeps two bounds on the occupancy. The low bound
+releases events at one beat per cycle of free stream, with beat counts taken
+from a trial run that drops nothing, and the high bound holds every event
+until the next drained block. Drops, ``throttle`` and blocking reads of
+``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT`` (while the slot waits) are written
+only where both bounds agree, and elsewhere the generator stops. In lossy mode
+(accepts less than three slots apart) such an event is written as possibly
+dropped, and each record from the first fast accept until the stream drains
+as intact or lost, because the specification does not say which rows are
+overwritten.
+
 ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``, ``RO_WINDOW_ERROR_COUNT``,
 ``IRQ_STATUS.DERAND_OVERFLOW`` and ``IRQ_STATUS.WINDOW_ERROR`` are not pinned
 down from t(s) to t(s) + 5 after an accept at t(s). ``RO_WATERMARK`` is read and
-written as a plain register. ``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT`` follow
-the stream timing, and an access to them stops the generator. Readout accesses
+written as a plain register. Outside a schedule, ``RO_OCCUPANCY`` and
+``RO_THROTTLE_COUNT`` follow the stream timing, and an access to them stops
+the generator. Readout accesses
 are modelled as blocking accesses only, because their wait states are not
 specified.
 
@@ -291,7 +312,8 @@ Where the specification leaves a choice, the model takes the reading below.
    * - accept with the crossing-zero that starts the slot
      - acts, and its window lies before the start
    * - accepts less than three slots apart
-     - not pinned down (a record may be lost), the generator stops
+     - not pinned down (a record may be lost), the generator stops unless the
+       case is lossy, where each such record is written as intact or lost
    * - dropped accept whose window is in error
      - not pinned down (size of the event and the window error count), the
        generator stops
@@ -310,9 +332,10 @@ after a restart.
 Not yet modelled
 ----------------
 
-The timing of the readout stream, so drops outside a held stream,
-``throttle``, ``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT``, and in-block accesses
-to the readout range. ``--stim`` does not read the
+The timing of the readout stream beyond the two occupancy bounds, so drops,
+``throttle``, ``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT`` where the bounds
+disagree, which rows are lost by accepts less than three slots apart, and
+in-block accesses to the readout range. ``--stim`` does not read the
 ``force_flags`` and ``irq`` lines, so a hand-written stimulus cannot use
 them.
 

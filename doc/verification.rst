@@ -113,7 +113,8 @@ Stimulus
        it. ``pslverr`` is not checked.
    * - ``read <addr> <data|x> <err>``
      - blocking APB read with its expected ``prdata`` and ``pslverr``
-       (``x`` is not checked)
+       (``x`` is not checked, and ``<data>/<mask>`` compares only the bits
+       set in the mask)
    * - ``end <n>``
      - n idle cycles (decimal), then the report. Every stimulus ends with
        exactly one ``end``.
@@ -225,6 +226,19 @@ Expectation
    * - ``throttle_at <first> <last> <0|1>``
      - the value of ``throttle`` in the first cycle of blocks ``first`` to
        ``last`` (decimal)
+   * - ``throttle_cycles <first> <last> <0|1>``
+     - the value of ``throttle`` in every cycle whose index 9 × block + phase
+       lies from ``first`` to ``last``
+   * - ``hold <first> <last>``
+     - ``m_axis_tready`` is held low from the first cycle of block ``first``
+       to the first cycle of block ``last``
+   * - ``drained <block> <n> [<m>]``
+     - by the first cycle of block ``block``, n (up to m) events have been
+       sent in full
+   * - ``may_drop``, ``flag_open``, ``may_lose <offset> <7 beats>``
+     - follow an event line. They allow that event to be missing, take its
+       dropped flag from the event numbers seen, and allow the lost form of
+       the record at that beat offset
 
 The header of block N must appear at t(N) + 54, where t(N) is the first cycle
 of the block. Because blocking accesses may take wait states, expectations are
@@ -547,6 +561,39 @@ with the same name.
        first cycle after reset
      - the first event cut after its ten beats, no beat in or right after the
        reset, events numbered from 0 again
+   * - ``readout_throttle``
+     - W 3 accepts into a held stream until the high mark, ``RO_WATERMARK``
+       written five times while the slot waits, marks of 6 and 3, a release
+       and a clear of ``RO_THROTTLE_COUNT``
+     - ``throttle`` in every cycle of the checked blocks, ``RO_OCCUPANCY``
+       and ``RO_THROTTLE_COUNT`` as the model gives them
+   * - ``readout_midrun``
+     - the stream held, released and held again in mid-run, with drained
+       blocks between
+     - drops, ``throttle`` and ``RO_OCCUPANCY`` where the model's two
+       occupancy bounds agree, every event and record equal to the model
+   * - ``readout_lost``
+     - accepts less than three slots apart, so pipeline rows are overwritten
+       before they are copied
+     - every record intact or in its lost form (bit 53 of the event
+       header), every event present or, where its drop depends on the
+       stream timing, missing
+   * - ``readout_inject``
+     - accepts of injected crossings, first with every link injected on
+       every crossing, then half of the links on test pulses with a masked
+       and a silent link
+     - every event and record equal to the model
+   * - ``monitor_meet``
+     - clearing writes swept one cycle at a time across the steps of the
+       link, rate and self-check counters and ``SELFCHECK_STATUS``, a
+       ``HOT_CTRL`` write across a map update, a ``PATTERN`` write right
+       after the write that clears ``ENABLE``
+     - every read within the values that the two orders allow, written as
+       ``<data>/<mask>`` where they differ
+   * - ``monitor_meet_spy``
+     - an arming write for a test pulse swept over nine cycles around the
+       pulse sample
+     - the capture of each run as the model gives it for the order it takes
 
 Every readout test reads ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``,
 ``RO_WINDOW_ERROR_COUNT``, ``RO_WATERMARK`` and ``IRQ_STATUS`` at the end.
@@ -559,8 +606,8 @@ The monitoring tests compare every register read that the model pins down.
 The model writes ``x`` for a read that may complete while its register
 changes (see the model description), and the case notes give the number of
 reads checked and left unchecked. The accepts of ``monitor_inject`` read
-injected crossings, but the case has no ``stream`` line yet, so their records
-are not compared.
+injected crossings without a ``stream`` line, and ``readout_inject`` compares
+those records.
 
 A failing test stays in the list and is entered in ``dv/known_failures.txt``
 with its reason.
@@ -587,6 +634,21 @@ name written with ``--geometry reduced``.
      - the decoy patterns on the one region, where every decoy assigns into
        the halo
      - every frame exact
+   * - ``physics_eg``
+     - 2,000 crossings with e/γ showers in the core, 1,312 candidate regions
+     - every frame exact
+   * - ``monitor_meet``, ``monitor_meet_spy``
+     - the full-build cases at reduced size
+     - as in the full build
+   * - ``monitor_small``
+     - link counters and status, hot towers, a spy capture from a link base
+       that wraps, injection with readout of the injected crossings, reads of
+       planes and links the build does not have
+     - every read and record as the model gives it
+   * - ``readout_small``
+     - L 4 and W 1 with a held stream, drops, window errors, W 0, accepts in
+       the drain of a restart, marks of 10 and 6
+     - every event and record equal to the model
 
 Cluster ET priority
 -------------------

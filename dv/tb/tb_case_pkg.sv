@@ -56,6 +56,7 @@ package tb_case_pkg;
     logic [APB_DATA_W-1:0]   data;
     logic [APB_DATA_W/8-1:0] strb;
     logic                    check_data;
+    logic [APB_DATA_W-1:0]   data_mask;
     logic                    check_error;
     logic                    error;
     logic                    blocking;
@@ -91,9 +92,15 @@ package tb_case_pkg;
   class tb_event;
     int    reset;
     bit    partial;
-    beat_t beats   [$];
+    beat_t beats      [$];
     int    records;
     int    line;
+    // the event may be missing, its dropped flag follows the numbers seen, and the records of
+    // lost_offset may come as the lost records in lost_beats, seven beats each
+    bit    may_drop;
+    bit    flag_open;
+    int    lost_offset[$];
+    beat_t lost_beats [$];
   endclass
 
   // crc-16/ccitt-false, byte table
@@ -161,6 +168,14 @@ package tb_case_pkg;
     int                           throttle_first    [ $];
     int                           throttle_last     [ $];
     bit                           throttle_value    [ $];
+    int                           hold_first        [ $];
+    int                           hold_last         [ $];
+    int                           drained_block     [ $];
+    int                           drained_events    [ $];
+    int                           drained_most      [ $];
+    int                           cycles_first      [ $];
+    int                           cycles_last       [ $];
+    bit                           cycles_value      [ $];
     logic [PAYLOAD_WORDS-1:0][WORD_W-1:0] library_payload [int];
     logic [CRC_W-1:0]             library_crc       [int];
     bit                           library_defined   [int];
@@ -508,7 +523,20 @@ package tb_case_pkg;
           next++;
         end
       end else begin
-        if (!check_field(tokens[first+1], APB_DATA_W, "read data", check, value)) return 0;
+        // <data>/<mask> checks only the bits set in the mask
+        string data_text = tokens[first+1];
+        access.data_mask = '1;
+        for (int index = 0; index < data_text.len(); index++) begin
+          if (data_text[index] == "/") begin
+            if (!hex_field(data_text.substr(index + 1, data_text.len() - 1), APB_DATA_W,
+                           "read mask", value))
+              return 0;
+            access.data_mask = value[APB_DATA_W-1:0];
+            data_text = data_text.substr(0, index - 1);
+            break;
+          end
+        end
+        if (!check_field(data_text, APB_DATA_W, "read data", check, value)) return 0;
         access.check_data = check;
         access.data = value[APB_DATA_W-1:0];
       end
@@ -690,6 +718,79 @@ package tb_case_pkg;
           throttle_first.push_back(first);
           throttle_last.push_back(last);
           throttle_value.push_back(level[0]);
+        end
+
+        // tready held low from the start of block first to the start of block last
+        "hold": begin
+          int first;
+          int last;
+          if (!arity(tokens, 3, 3)) return 1;
+          if (!decimal_field(tokens[1], 0, blocks.size() - 1, "block", first)) return 1;
+          if (!decimal_field(tokens[2], first, blocks.size(), "block", last)) return 1;
+          hold_first.push_back(first);
+          hold_last.push_back(last);
+        end
+
+        "drained": begin
+          int block;
+          int count;
+          int most;
+          if (!arity(tokens, 3, 4)) return 1;
+          if (!decimal_field(tokens[1], 0, blocks.size() - 1, "block", block)) return 1;
+          if (!decimal_field(tokens[2], 0, 100_000_000, "event count", count)) return 1;
+          most = count;
+          if (tokens.size() == 4 && !decimal_field(tokens[3], count, 100_000_000, "event count",
+                                                   most))
+            return 1;
+          drained_block.push_back(block);
+          drained_events.push_back(count);
+          drained_most.push_back(most);
+        end
+
+        "may_drop", "flag_open", "may_lose": begin
+          tb_event entry;
+          if (events.size() == 0) begin
+            error("no event line before it");
+            return 1;
+          end
+          entry = events[events.size()-1];
+          if (tokens[0] == "may_drop") begin
+            if (!arity(tokens, 1, 1)) return 1;
+            entry.may_drop = 1'b1;
+          end else if (tokens[0] == "flag_open") begin
+            if (!arity(tokens, 1, 1)) return 1;
+            entry.flag_open = 1'b1;
+          end else begin
+            int offset;
+            if (!arity(tokens, 2 + int'(RECORD_FIXED_BEATS), 2 + int'(RECORD_FIXED_BEATS)))
+              return 1;
+            if (!decimal_field(tokens[1], 0, entry.records - 1, "record offset", offset)) return 1;
+            entry.lost_offset.push_back(offset);
+            for (int index = 2; index < tokens.size(); index++) begin
+              if (!hex_field(tokens[index], AXIS_W, "beat", value)) return 1;
+              entry.lost_beats.push_back(value);
+            end
+          end
+        end
+
+        // throttle in every slot block cycle PHASES * block + phase from first to last
+        "throttle_cycles": begin
+          int first;
+          int last;
+          int level;
+          if (!arity(tokens, 4, 4)) return 1;
+          if (!decimal_field(tokens[1], 0, PHASES * blocks.size() - 1, "cycle index", first))
+            return 1;
+          if (!decimal_field(tokens[2], first, PHASES * blocks.size() - 1, "cycle index", last))
+            return 1;
+          if (!decimal_field(tokens[3], 0, 1, "throttle value", level)) return 1;
+          if (cycles_last.size() != 0 && first <= cycles_last[cycles_last.size()-1]) begin
+            error("throttle_cycles lines out of order");
+            return 1;
+          end
+          cycles_first.push_back(first);
+          cycles_last.push_back(last);
+          cycles_value.push_back(level[0]);
         end
 
         "event", "partial": begin

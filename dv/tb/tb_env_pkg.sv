@@ -273,9 +273,11 @@ package tb_env_pkg;
         log.error("apb", $sformatf(
                   "%s: pslverr expected %0d seen %0d", name(cycle), current.error, vif.pslverr));
       end
-      if (!current.write && current.check_data && vif.prdata !== current.data) begin
+      if (!current.write && current.check_data
+          && (vif.prdata & current.data_mask) !== (current.data & current.data_mask)) begin
         log.error("apb", $sformatf(
-                  "%s: prdata expected %h seen %h", name(cycle), current.data, vif.prdata));
+                  "%s: prdata expected %h (mask %h) seen %h", name(cycle), current.data,
+                  current.data_mask, vif.prdata));
       end
       if (current.write && !current.check_error && vif.pslverr === 1'b1) refused_writes++;
       if (waits > max_waits) max_waits = waits;
@@ -311,11 +313,21 @@ package tb_env_pkg;
     int extra;
     int cut_events;
     int records;
+    int last_number = -1;
+    int dropped_allowed;
+    int lost_records;
+    int lost_allowed;
 
-    // throttle at phase 0 of every slot block
+    // throttle at phase 0 of every slot block, and in the block cycles that expect.txt lists
     int throttle_slots;
     int throttle_high;
     int throttle_checked;
+    int cycles_next;
+    int cycles_checked;
+
+    // tready held low over the hold lines, and the events sent by the drained blocks
+    bit held;
+    int drained_checked;
 
     function new(virtual tb_l1calo_if vif, tb_log log, tb_case stim, string pattern);
       this.vif = vif;
@@ -342,11 +354,47 @@ package tb_env_pkg;
 
     function void drive(longint unsigned cycle);
       bit ready = next_ready(cycle);
-      vif.m_axis_tready = free ? ready : beats < stim.ready_beats;
+      vif.m_axis_tready = held ? 1'b0 : free ? ready : beats < stim.ready_beats;
     endfunction
 
-    function void start_block(int block);
+    function void start_block(longint unsigned cycle, int block);
       if (block >= stim.ready_block) free = 1'b1;
+      held = 1'b0;
+      foreach (stim.hold_first[index]) begin
+        if (block >= stim.hold_first[index] && block < stim.hold_last[index]) held = 1'b1;
+      end
+      foreach (stim.drained_block[index]) begin
+        if (stim.drained_block[index] != block) continue;
+        drained_checked++;
+        if (events < stim.drained_events[index] || events > stim.drained_most[index]) begin
+          log.error("stream", $sformatf(
+                    "cycle %0d: %0d events sent by block %0d, the case expects the stream drained after %0d to %0d",
+                    cycle,
+                    events,
+                    block,
+                    stim.drained_events[index],
+                    stim.drained_most[index]
+                    ));
+        end
+      end
+    endfunction
+
+    function void check_throttle_cycle(longint unsigned cycle, int index);
+      while (cycles_next < stim.cycles_last.size() && stim.cycles_last[cycles_next] < index) begin
+        cycles_next++;
+      end
+      if (cycles_next >= stim.cycles_last.size() || stim.cycles_first[cycles_next] > index) return;
+      cycles_checked++;
+      if (vif.throttle !== stim.cycles_value[cycles_next]) begin
+        log.error("throttle", $sformatf(
+                  "cycle %0d: block %0d phase %0d throttle expected %0d seen %0d",
+                  cycle,
+                  index / int'(PHASES),
+                  index % int'(PHASES),
+                  stim.cycles_value[cycles_next],
+                  vif.throttle
+                  ));
+      end
     endfunction
 
     function void sample_throttle(longint unsigned cycle, int block);
@@ -397,6 +445,10 @@ package tb_env_pkg;
 
     function void lost(int index);
       tb_event wanted = stim.events[index];
+      if (wanted.may_drop) begin
+        dropped_allowed++;
+        return;
+      end
       missing++;
       log.error("stream", $sformatf(
                 "event %0d of expect.txt:%0d never seen", wanted.beats[0][23:0], wanted.line));
@@ -437,35 +489,76 @@ package tb_env_pkg;
           exact++;
           if (!by_reset) records += stim.events[found].records;
         end
-        next_event = found + 1;
+        next_event  = found + 1;
+        last_number = int'(header[23:0]);
       end
       current.delete();
     endfunction
 
+    // the expected beats, with the lost form of a record where the case allows it and the
+    // seen record header has its lost bit, and the dropped flag from the numbers seen where the
+    // case leaves it open
+    function void choose_beats(tb_event wanted, ref beat_t chosen[$]);
+      int position = 1;
+      int seen_position = 1;
+      int offset = 0;
+      chosen = {wanted.beats[0]};
+      if (wanted.flag_open) begin
+        chosen[0][54] = int'(wanted.beats[0][23:0]) != ((last_number + 1) & 32'h00FF_FFFF);
+      end
+      while (position < wanted.beats.size()) begin
+        int length = int'(RECORD_FIXED_BEATS) + (int'(wanted.beats[position][8:0]) + 3) / 4;
+        int alternative = -1;
+        foreach (wanted.lost_offset[index]) begin
+          if (wanted.lost_offset[index] == offset) alternative = index;
+        end
+        if (alternative >= 0) lost_allowed++;
+        if (alternative >= 0 && seen_position < current.size()
+            && current[seen_position][53] === 1'b1) begin
+          beat_t lost[$] = wanted.lost_beats;
+          int first = int'(RECORD_FIXED_BEATS) * alternative;
+          lost_records++;
+          for (int beat = first; beat < first + int'(RECORD_FIXED_BEATS); beat++) begin
+            chosen.push_back(lost[beat]);
+          end
+          seen_position += int'(RECORD_FIXED_BEATS);
+        end else begin
+          for (int beat = 0; beat < length && position + beat < wanted.beats.size(); beat++) begin
+            chosen.push_back(wanted.beats[position+beat]);
+          end
+          seen_position += length;
+        end
+        position += length;
+        offset++;
+      end
+    endfunction
+
     function bit same_event(longint unsigned cycle, tb_event wanted, bit by_reset);
       int number = int'(wanted.beats[0][23:0]);
-      for (int index = 0; index < current.size() && index < wanted.beats.size(); index++) begin
-        if (current[index] !== wanted.beats[index]) begin
+      beat_t chosen[$];
+      choose_beats(wanted, chosen);
+      for (int index = 0; index < current.size() && index < chosen.size(); index++) begin
+        if (current[index] !== chosen[index]) begin
           log.error("stream", $sformatf(
                     "cycle %0d: event %0d (expect.txt:%0d) beat %0d expected %h seen %h",
                     cycle,
                     number,
                     wanted.line,
                     index,
-                    wanted.beats[index],
+                    chosen[index],
                     current[index]
                     ));
           return 0;
         end
       end
-      if (current.size() != wanted.beats.size()) begin
+      if (current.size() != chosen.size()) begin
         log.error("stream", $sformatf(
                   "cycle %0d: event %0d (expect.txt:%0d) has %0d beats, expected %0d%s",
                   cycle,
                   number,
                   wanted.line,
                   current.size(),
-                  wanted.beats.size(),
+                  chosen.size(),
                   by_reset ? " before the reset" : ""
                   ));
         return 0;
@@ -487,6 +580,7 @@ package tb_env_pkg;
     // in the first cycle after it counts for the stream rules
     function void cut(longint unsigned cycle);
       accept_seen = 1'b0;
+      last_number = -1;
       if (compare) begin
         if (current.size() != 0) finish_event(cycle, 1'b1);
         while (next_event < stim.events.size() && stim.events[next_event].reset <= reset_count)
@@ -1011,7 +1105,7 @@ package tb_env_pkg;
         stim.library_frames(block, used);
         foreach (used[index]) links.put_frame(used[index], cycle + longint'(used[index].start));
       end
-      sink.start_block(block);
+      sink.start_block(cycle, block);
       board.register(block, cycle, crossing_known, crossing);
     endfunction
 
@@ -1082,6 +1176,8 @@ package tb_env_pkg;
       if (reset_now && !reset_sampled) sink.cut(cycle);
       if (running && !reset_now && kind == CMD_SLOT && cycle == block_start)
         sink.sample_throttle(cycle, block);
+      if (running && !reset_now && kind == CMD_SLOT)
+        sink.check_throttle_cycle(cycle, block * int'(PHASES) + int'(cycle - block_start));
       apb.observe(cycle, reset_now);
       while (irq_due.size() != 0 && irq_due[0] <= cycle) begin
         irq_check_t check = irq_wanted.pop_front();
@@ -1225,14 +1321,19 @@ package tb_env_pkg;
       sink.finish();
       if (sink.compare) begin
         section("events checked", log.total("stream"), $sformatf(
-                "%0d exact of %0d expected, %0d seen, %0d missing, %0d extra, %0d cut by reset, %0d records",
+                "%0d exact of %0d expected, %0d seen, %0d missing, %0d extra, %0d cut by reset, %0d records, %0d of %0d drained points, %0d dropped and %0d records lost where allowed (%0d allowed)",
                 sink.exact,
                 stim.events.size(),
                 sink.seen,
                 sink.missing,
                 sink.extra,
                 sink.cut_events,
-                sink.records
+                sink.records,
+                sink.drained_checked,
+                stim.drained_block.size(),
+                sink.dropped_allowed,
+                sink.lost_records,
+                sink.lost_allowed
                 ), "stream");
       end
       begin
@@ -1244,13 +1345,14 @@ package tb_env_pkg;
                     stim.throttle_percent));
         end
         section("throttle", log.total("throttle"), $sformatf(
-                "high at phase 0 in %0d of %0d slot blocks (%0.3f%%)%s, %0d blocks checked",
+                "high at phase 0 in %0d of %0d slot blocks (%0.3f%%)%s, %0d blocks and %0d block cycles checked",
                 sink.throttle_high,
                 sink.throttle_slots,
                 fraction,
                 stim.throttle_percent >= 0 ? $sformatf(
                 ", limit below %0d%%", stim.throttle_percent) : "",
-                sink.throttle_checked
+                sink.throttle_checked,
+                sink.cycles_checked
                 ), "throttle");
       end
       section("irq", log.total("irq"), $sformatf(

@@ -4,7 +4,9 @@ from . import geometry as geo
 from . import monitor as mon
 from . import regs
 from . import traffic
+from . import physics
 from .case import ALL_LINKS, Case
+from .chip import ModelError
 
 MONITOR_TESTS = {}
 
@@ -634,3 +636,488 @@ def monitor_reset():
         case.slot(gen.moderate(rng))
     case.finish(gen.moderate(rng), reads=every_register())
     return done(case)
+
+
+# requests that meet
+
+# A write set up o cycles after t(N) completes o + 2 to o + 8 cycles after it, so these offsets
+# make a clearing write meet the change of crossing N in every cycle of its window, whatever
+# the wait states, with one offset to spare on each side
+LINK_OFFSETS = range(mon.LINK_FIRST - 9, mon.LINK_LAST)
+RATE_OFFSETS = range(mon.RATE_FIRST - 9, mon.RATE_LAST)
+HOT_OFFSETS = range(mon.HOT_FIRST - 9, mon.HOT_LAST)
+
+
+class Blocks:
+    """Slot blocks planned ahead: traffic, fast commands and actions per block number."""
+
+    def __init__(self, case):
+        self.case = case
+        self.raw = {}
+        self.fc = {}
+        self.actions = {}
+
+    def at(self, block, action):
+        self.actions.setdefault(block, []).append(action)
+
+    def access(self, block, offset, kind, address, data=None, err=None):
+        """An access whose setup cycle is offset cycles after the start of the block."""
+        block, phase = block + offset // geo.PHASES, offset % geo.PHASES
+        if kind == "write":
+            self.at(block, lambda slot: self.case.apb_write(slot, phase, address, data, err=err))
+        else:
+            self.at(block, lambda slot: self.case.apb_read(slot, phase, address, data, err))
+
+    def emit(self, default, count, links=ALL_LINKS):
+        """The planned blocks, numbered from the next block of the case."""
+        for number in range(count):
+            raw = self.raw.get(number)
+            raw = default() if raw is None else raw
+            slot = self.case.slot(raw, fc=self.fc.get(number, 0), links=links)
+            for action in self.actions.get(number, ()):
+                action(slot)
+        self.raw, self.fc, self.actions = {}, {}, {}
+
+
+def meet_links():
+    """A link for each fault kind, so each link counter is swept on its own link."""
+    return {"crc": 1, "bcid": geo.LINKS // 2, "down": geo.LINKS - 2}
+
+
+def link_fault(case, kind, link):
+    def edit(slot):
+        if kind == "crc":
+            case.frame(slot, link).crcxor = 0x0040
+        elif kind == "bcid":
+            case.frame(slot, link).bcid ^= 0x004
+        else:
+            case.drop(slot, link)
+    return edit
+
+
+def eg_crossing(rng, showers=True, jet=True):
+    """Isolated showers in the bands of classes 1, 2 and 4 of the menu, and a jet. The core of
+    the reduced build holds one region, which a jet would spoil, so it takes one shower."""
+    raw = traffic.empty()
+    bands = ((8, 12), (17, 26), (8, 12), (40, 80)) if geo.REGIONS > 1 else ((8, 26),)
+    for band in bands if showers else ():
+        row = int(rng.integers(geo.HALO, geo.ROWS - geo.HALO))
+        column = int(rng.integers(geo.HALO, geo.COLS - geo.HALO))
+        traffic.put(raw, row, column, traffic.code(float(rng.uniform(*band))))
+    if jet:
+        corner = int(rng.integers(0, geo.ROWS - 4))
+        traffic.jet(rng, raw, corner, corner, 3, float(rng.uniform(150, 300)))
+    return raw
+
+
+def rate_crossing(rng, settings, register):
+    """A crossing that steps the register, drawn again until it does."""
+    for _ in range(100):
+        if geo.REGIONS > 1:
+            raw = eg_crossing(rng)
+        else:
+            raw = eg_crossing(rng, showers=register != mon.JET_RATE,
+                              jet=register == mon.JET_RATE)
+        result = physics.process(raw, np.zeros(geo.LINKS, dtype=np.int64), settings)
+        flags = result.region_eflag.reshape(geo.PLANES, -1)
+        if register == mon.JET_RATE:
+            amount = len(physics.jets(result.towers, settings))
+        elif register == mon.eg_rate(1):
+            amount = flags[0].sum()
+        else:
+            amount = flags[1].any()
+        if amount:
+            return raw
+    raise ModelError(f"no crossing steps {mon.name(register)}")
+
+
+def committed(values):
+    shadow = regs.shadow_reset()
+    shadow.update(values)
+    return regs.Settings.from_shadow(shadow)
+
+
+def sweep(registers, offsets):
+    """(register, offset) of every point of a sweep, the registers taking turns."""
+    return [(register, offset) for offset in offsets for register in registers]
+
+
+@test
+def monitor_meet():
+    gen = helpers()
+    case = new_case("monitor_meet", 107)
+    rng = case.rng
+    menu = gen.menu_settings(rng)
+    case.start(menu)
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    plan = Blocks(case)
+    steps = []
+
+    # link counters: a fault on each link in two crossings, a crossing-zero after them that
+    # realigns the down link, and a clearing write swept across the second fault
+    links = meet_links()
+    registers = {"crc": mon.link_crc_count(links["crc"]),
+                 "bcid": mon.link_bcid_count(links["bcid"]),
+                 "down": mon.link_down_count(links["down"])}
+    base = len(case.stim.blocks())
+    plan.fc[0] = 1
+    event = 2
+    for kind, offset in sweep(list(registers), LINK_OFFSETS):
+        for number in (event - 1, event):
+            for fault, link in links.items():
+                plan.at(number, link_fault(case, fault, link))
+        plan.fc[event + 1] = 1
+        plan.access(event, offset, "write", registers[kind], 0, err=0)
+        plan.access(event + 4, 0, "read", registers[kind])
+        steps.append((registers[kind], base + event, offset))
+        event += 6
+    plan.emit(lambda: gen.moderate(rng), event)
+
+    # rate counters: a step three crossings ahead, so the count is above the step, then a
+    # clearing write swept across the next step, with quiet crossings around it
+    registers = [mon.eg_rate(1), mon.JET_RATE]
+    base = len(case.stim.blocks())
+    plan.fc[0] = 1
+    event = 3
+    for register, offset in sweep(registers, RATE_OFFSETS):
+        for number in range(event - 3, event + 7):
+            plan.raw[number] = rate_crossing(rng, committed(menu), register) if (
+                number in (event - 3, event)) else traffic.empty()
+        plan.access(event, offset, "write", register, 0, err=0)
+        plan.access(event + 7, 0, "read", register)
+        steps.append((register, base + event, offset))
+        event += 10
+    plan.emit(traffic.empty, event)
+    stop(case, traffic.empty())
+
+    # self-check: plane 2 held low in a crossing with candidates gives a mismatch, with quiet
+    # crossings around it, and the count and the status are cleared in turn by a write swept
+    # across it
+    selfcheck = 0b11 | 1 << 8 | 2 << 16
+    case.stim.write(regs.PLANE_CTRL, selfcheck)
+    case.stim.write(regs.CTRL, regs.CTRL_COMMIT_REQUEST)
+    case.stim.read(regs.PLANE_CTRL, selfcheck, 0)
+    base = len(case.stim.blocks())
+    plan.fc[0] = 1
+    event = 3
+    clear = {mon.SELFCHECK_COUNT: 0, mon.SELFCHECK_STATUS: 0x2}
+    for register, offset in sweep(list(clear), RATE_OFFSETS):
+        plan.raw[event] = rate_crossing(rng, committed({**menu, regs.PLANE_CTRL: selfcheck}),
+                                        mon.SELFCHECK_COUNT)
+        plan.at(event + 2, lambda slot: mon.force_flags(slot, 0, 2, 27))
+        plan.access(event, offset, "write", register, clear[register], err=0)
+        plan.access(event + 7, 0, "read", register)
+        steps.append((register, base + event, offset))
+        event += 10
+    plan.emit(traffic.empty, event)
+    stop(case, traffic.empty())
+    read_all(case, [mon.SELFCHECK_STATUS, mon.SELFCHECK_COUNT] + rates())
+
+    # hot towers: with a window of one crossing every crossing updates the map, and a
+    # HOT_CTRL write of the same value swept across the update of one crossing decides only
+    # whether that update is made. Tower 0 is active in every crossing and one other tower in
+    # turn, so every map holds tower 0.
+    hot_value = 1 << 16 | 1
+    case.stim.write(mon.HOT_CTRL, hot_value)
+    base = len(case.stim.blocks())
+    plan.fc[0] = 1
+    event = 2
+    for offset in HOT_OFFSETS:
+        plan.access(event, offset, "write", mon.HOT_CTRL, hot_value, err=0)
+        plan.access(event + 5, 0, "read", mon.hot_map(0))
+        plan.access(event + 6, 0, "read", mon.OCCUPANCY)
+        steps.append((mon.HOT_CTRL, base + event, offset))
+        event += 7
+    others = min(32, geo.CORE * geo.CORE) - 1
+    for number in range(event):
+        raw = traffic.empty()
+        for index in (0, 1 + number % others):
+            row, column = divmod(index, geo.CORE)
+            traffic.put(raw, geo.HALO + row, geo.HALO + column, 2, 1)
+        plan.raw[number] = raw
+    plan.emit(traffic.empty, event)
+    stop(case, traffic.empty())
+    case.stim.write(mon.HOT_CTRL, mon.HOT_CTRL_RESET)
+    read_all(case, [mon.hot_map(0), mon.OCCUPANCY, mon.HOT_CTRL])
+
+    # a PATTERN write set up in the cycle after the write that clears ENABLE is accepted
+    case.stim.write(mon.INJECT_CTRL, mon.INJECT_ENABLE)
+    case.stim.write(mon.pattern(4, 2), 0x0102_0304)
+    case.stim.write(mon.INJECT_CTRL, 0)
+    case.stim.write(mon.pattern(4, 3), 0x0506_0708)
+    read_all(case, [mon.pattern(4, 2), mon.pattern(4, 3)])
+    case.stim.end(24)
+
+    done(case)
+    check_steps(case, steps)
+    return case
+
+
+@test
+def monitor_meet_spy():
+    gen = helpers()
+    case = new_case("monitor_meet_spy", 110)
+    rng = case.rng
+    case.start(gen.menu_settings(rng))
+
+    # spy buffer: an arming write for a test pulse swept across the sample of one, so the
+    # capture starts after that pulse or after the next one, three slots later
+    for phase in range(geo.PHASES):
+        control = spy_control(1, 1, 3 * phase % geo.LINKS)
+        case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+        case.slot(gen.moderate(rng), fc=1, comment=f"arming write {9 - phase} cycles before a "
+                  "test pulse")
+        case.slot(gen.moderate(rng))
+        slot = case.slot(gen.moderate(rng))
+        case.apb_write(slot, phase, mon.SPY_CTRL, control, err=0)
+        for number in range(22):
+            case.slot(gen.moderate(rng), fc=TEST_PULSE if number in (0, 3) else 0)
+        stop(case, gen.moderate(rng))
+        read_all(case, [mon.SPY_CTRL, mon.SPY_STATUS])
+        read_all(case, [mon.SPY_DATA + 4 * index for index in range(mon.SPY_WORDS)])
+
+    case.stim.end(24)
+    done(case)
+    case.notes.append("arming writes set up 9 to 1 cycles before the sample of a test pulse, "
+                      "input links from base 0, 3, 6 and on")
+    return case
+
+
+def step_of(crossing, register):
+    """What crossing N adds to a swept register."""
+    if mon.LINK_BASE <= register < mon.LINK_BASE + 16 * geo.LINKS:
+        kind = (register - mon.LINK_BASE) // 4 % 4
+        link = (register - mon.LINK_BASE) // 16
+        status = (geo.STATUS_CRC, geo.STATUS_BCID, geo.STATUS_DOWN)[kind]
+        return int(crossing.status[link] == status)
+    if register == mon.HOT_CTRL:
+        return int((crossing.raw != 0).sum())
+    flags = crossing.physics.region_eflag.reshape(geo.PLANES, -1)
+    if register == mon.eg_rate(1):
+        return int(flags[0].sum())
+    if register == mon.JET_RATE:
+        return len(physics.jets(crossing.physics.towers, crossing.settings))
+    return int(crossing.settings.selfcheck and flags[1].any())
+
+
+def check_steps(case, steps):
+    """Every swept write must meet a step, or the sweep proves nothing."""
+    crossings = {crossing.block: crossing for crossing in case.model.crossings}
+    swept = {}
+    for register, block, offset in steps:
+        amount = step_of(crossings[block], register)
+        if not amount:
+            raise ModelError(f"{case.name}: block {block} does not step {mon.name(register)}")
+        swept.setdefault(mon.name(register), []).append((offset, amount))
+    for register, points in swept.items():
+        case.notes.append(f"{register}: {len(points)} writes set up {points[0][0]} to "
+                          f"{points[-1][0]} cycles after t(N) of a crossing N that changes it")
+
+
+# readout of the reduced build
+
+@test
+def readout_small():
+    """Readout at the sizes of the reduced build, where a window is readable only at s - 4."""
+    from .gen_readout import ACCEPT as READOUT_ACCEPT, Plan, ReadoutCase, full_core, readout_value
+    from .readout import RO_WATERMARK, Ready
+
+    gen = helpers()
+    held = 64
+    case = ReadoutCase("readout_small", 108, Ready("random", held, 0))
+    rng = case.rng
+    settings = gen.menu_settings(rng)
+    settings[regs.READOUT] = readout_value(4, 1)
+    case.start(settings)
+    case.stim.write(RO_WATERMARK, 6 << 16 | 10)
+    case.stim.read(RO_WATERMARK, 6 << 16 | 10, 0)
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    plan = Plan(case, rng)
+    capacity = 4 * geo.DERAND_EVENTS
+    case.notes.append(f"L 4 and W 1, stream held until block {held}, {capacity} crossings in "
+                      "the derandomizer, throttle marks 10 and 6")
+
+    def crossing(fc=0, comment=""):
+        raw = gen.moderate(rng)
+        if rng.random() < 0.5:
+            raw = full_core(rng, raw)
+        slot = case.slot(raw, fc=fc, comment=comment)
+        if fc & READOUT_ACCEPT:
+            plan.accepts.append(3)
+        if rng.random() < 0.15:
+            case.frame(slot, int(rng.integers(0, geo.LINKS))).crcxor = 0x0200
+        plan.count += 1
+        return slot
+
+    plan.crossing = crossing
+
+    # accepts every three slots while the stream is held fill the derandomizer, and the
+    # accepts after it is full are dropped
+    crossing(fc=1 | READOUT_ACCEPT, comment="crossing-zero and accept, window before the start")
+    plan.run_to(3)
+    crossing(fc=READOUT_ACCEPT, comment="window at slot -1")
+    plan.run_to(6)
+    plan.run_to(held + 6, accept_every=3, first=6)
+
+    # the stream drains, then accepts at every spacing from 3 to 9 slots
+    plan.run_to(held + 40)
+    spacing = 3
+    while spacing <= 9:
+        crossing(fc=READOUT_ACCEPT, comment=f"accept {spacing} slots after the previous one")
+        plan.run_to(plan.count + spacing - 1)
+        spacing += 1
+
+    # windows out of reach are in error, and W 0 is read as 1
+    for latency, window in ((4, 2), (5, 1), (3, 1), (4, 3), (4, 0), (4, 1)):
+        plan.commit(latency, window)
+        plan.run_to(plan.count + 4)
+        crossing(fc=READOUT_ACCEPT, comment=f"accept with L {latency} W {window}")
+        plan.run_to(plan.count + 3)
+
+    # accepts in the restart drain read their windows, then a new crossing-zero
+    plan.run_to(plan.count + 6)
+    slot = crossing(comment="restart")
+    case.apb_write(slot, 3, regs.CTRL, regs.CTRL_RESTART, err=0)
+    case.idle_slot(fc=READOUT_ACCEPT, comment="drain 1, accept, window before the restart")
+    plan.accepts.append(3)
+    for number in range(2, 7):
+        fc = READOUT_ACCEPT if number == 4 else 0
+        case.idle_slot(fc=fc, comment=f"drain {number}")
+        if fc:
+            plan.accepts.append(3)
+    case.idle_slot(comment="stop, waiting")
+    restart = plan.count + 6
+    plan.count = restart
+    crossing(fc=1, comment="crossing-zero after the restart")
+    plan.run_to(restart + 4)
+    crossing(fc=READOUT_ACCEPT, comment="window at the new crossing-zero")
+    plan.run_to(restart + 30, accept_every=4, first=restart + 8)
+    case.close(gen.moderate(rng), accepts=plan.accepts)
+    return case
+
+
+# monitoring at any size, for the reduced build
+
+@test
+def monitor_small():
+    """Link counters, hot towers, spy buffer, injection with its readout records and the
+    register map, with every link number taken from the build."""
+    from .gen_readout import ACCEPT as READOUT_ACCEPT, ReadoutCase, readout_value
+    from .readout import Ready
+
+    gen = helpers()
+    case = ReadoutCase("monitor_small", 109, Ready("random", 0, 0))
+    case.stim = mon.Stimulus()
+    rng = case.rng
+    links = geo.LINKS
+    settings = gen.menu_settings(rng)
+    settings[regs.READOUT] = readout_value(4, 1)
+    case.start(settings)
+    case.stim.write(regs.IRQ_ENABLE, regs.IRQ_LINK_ERROR | regs.IRQ_HOT_TOWER | regs.IRQ_SPY_DONE)
+    case.skew = np.arange(links) % (geo.MAX_SKEW + 1)
+    accepts = []
+    down = links - 1
+    case.notes.append(f"link L has skew L mod 9, link {down} drops at crossing 12 and returns "
+                      "at the crossing-zero of crossing 30")
+
+    # link faults on every link in turn, one link down for a while, hot towers over windows
+    # of four crossings with a threshold of three
+    case.stim.write(mon.HOT_CTRL, 3 << 16 | 4)
+    core = [(row, column) for row in range(geo.HALO, geo.ROWS - geo.HALO)
+            for column in range(geo.HALO, geo.COLS - geo.HALO)]
+    polls = [mon.link_crc_count(link) for link in range(links)]
+    polls += [mon.link_status(down), mon.hot_map(0), mon.OCCUPANCY, mon.link_bcid_count(2)]
+    for number in range(48):
+        raw = traffic.empty()
+        for index, (row, column) in enumerate(core):
+            # tower index k is active in k + 1 of every four crossings
+            if number % 4 <= index % 4:
+                traffic.put(raw, row, column, 1 + index % 7, index % 3)
+        fc = 1 if number in (0, 30) else 0
+        if number % 6 == 5:
+            fc |= READOUT_ACCEPT
+            accepts.append(3)
+        slot = case.slot(raw, fc=fc)
+        if number % 3 == 0 and number < 36:
+            case.frame(slot, number // 3 % links).crcxor = 0x0800
+        if number % 5 == 1 and number < 36:
+            case.frame(slot, (number + 2) % links).bcid ^= 0x010
+        if 12 <= number < 30:
+            case.drop(slot, down)
+        if number == 45:
+            case.apb_read(slot, 2, regs.IRQ_STATUS)
+            mon.check_irq(slot, 6)
+        elif number % 2 == 0:
+            case.apb_read(slot, 0, polls[number // 2 % len(polls)])
+    stop(case, traffic.empty())
+    for link in range(links):
+        read_all(case, link_registers(link))
+    read_all(case, [mon.hot_map(0), mon.OCCUPANCY, regs.IRQ_STATUS])
+    case.stim.write(regs.IRQ_STATUS, 0xFF)
+
+    # spy captures: input links from a base that wraps, then the object links on a test pulse
+    for control, title in ((spy_control(0, 1, links - 2), "input links wrapping"),
+                           (spy_control(1, 0), "object links on a test pulse")):
+        case.notes.append(f"spy capture, {title}, SPY_CTRL {control:04x}")
+        case.slot(gen.moderate(rng), fc=1, comment=title)
+        slot = case.slot(gen.moderate(rng))
+        case.apb_write(slot, 0, mon.SPY_CTRL, control, err=0)
+        for number in range(22):
+            slot = case.slot(gen.moderate(rng), fc=TEST_PULSE if number == 3 else 0)
+            if number % 4 == 1:
+                case.apb_read(slot, 0, mon.SPY_STATUS)
+        stop(case, gen.moderate(rng))
+        read_all(case, [mon.SPY_CTRL, mon.SPY_STATUS])
+        read_all(case, [mon.SPY_DATA + 4 * index for index in range(mon.SPY_WORDS)])
+
+    # injection on every other link and every crossing, one injected link silent, records of
+    # the injected crossings read out
+    silent = 2
+    chosen = sum(1 << link for link in range(0, links, 2))
+    for word in range(8):
+        for link in range(links):
+            case.stim.write(mon.pattern(word, link), int(rng.integers(0, 1 << 32)) & 0x0F0F_0F0F)
+    case.stim.write(mon.inject_select(0), chosen)
+    case.stim.write(mon.inject_select(1), 0xF)
+    case.stim.write(mon.INJECT_CTRL, mon.INJECT_ENABLE | mon.INJECT_EVERY)
+    read_all(case, [mon.inject_select(0), mon.inject_select(1), mon.INJECT_CTRL])
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, links)
+    sending = [link for link in range(links) if link != silent]
+    for number in range(20):
+        fc = 1 if number == 0 else 0
+        if number >= 6 and number % 3 == 0:
+            fc |= READOUT_ACCEPT
+            accepts.append(3)
+        slot = case.slot(gen.moderate(rng), fc=fc, links=sending)
+        if number == 7:
+            case.apb_write(slot, 0, mon.pattern(1, 1), 0x1234_5678, err=1)
+        elif number == 9:
+            case.apb_read(slot, 0, mon.link_status(silent))
+        elif number == 11:
+            case.apb_read(slot, 0, mon.link_down_count(silent))
+    slot = case.slot(gen.moderate(rng), links=sending, comment="injection off")
+    case.apb_write(slot, 0, mon.INJECT_CTRL, 0, err=0)
+    for number in range(8):
+        fc = READOUT_ACCEPT if number == 4 else 0
+        if fc:
+            accepts.append(3)
+        case.slot(gen.moderate(rng), fc=fc, links=sending)
+
+    # the map of the build: the registers of links past the last are unmapped
+    slot = case.slot(gen.moderate(rng), links=sending, comment="last crossing, restart")
+    case.apb_write(slot, 2, regs.CTRL, regs.CTRL_RESTART, err=0)
+    for _ in range(6):
+        case.idle_slot(comment="drain")
+    case.stim.idle(case.drain_cycles(accepts, case.readout.ready.pattern))
+    read_all(case, [mon.link_down_count(silent), mon.link_status(silent), mon.pattern(1, 1),
+                    mon.pattern(7, links - 1)])
+    read_all(case, [mon.eg_rate(plane) for plane in range(1, geo.FULL.planes + 1)])
+    for address in (mon.link_crc_count(links), mon.link_status(35), mon.pattern(0, links),
+                    mon.pattern(7, 35), mon.JET_RATE + 4):
+        if address not in mon.REGISTERS:
+            case.stim.write(address, 0xFFFF_FFFF)
+            case.stim.read(address, 0, 1)
+    case.stim.end(24)
+    case.run()
+    case.notes.append(case.model.monitor.note())
+    return case

@@ -8,8 +8,9 @@ from . import regs
 from . import traffic
 from .case import ALL_LINKS, Case
 from .chip import ModelError
-from .readout import (RO_ACCEPT_COUNT, RO_DROP_COUNT, RO_WATERMARK, RO_WINDOW_ERROR_COUNT,
-                      Library, LibrarySlot, Readout, ReadoutModel, Ready, render)
+from .readout import (RO_ACCEPT_COUNT, RO_DROP_COUNT, RO_OCCUPANCY, RO_THROTTLE_COUNT,
+                      RO_WATERMARK, RO_WINDOW_ERROR_COUNT, Library, LibrarySlot, Readout,
+                      ReadoutModel, Ready, render)
 
 READOUT_TESTS = {}
 
@@ -432,4 +433,246 @@ def readout_reset():
     plan.commit(10, 3)
     plan.run_to(40, accept_every=4, first=16)
     case.close(gen.moderate(rng), accepts=plan.accepts)
+    return case
+
+
+# stream held and released at known blocks
+
+def blocks(case):
+    return len(case.stim.blocks())
+
+
+def marks(high, low):
+    return low << 16 | high
+
+
+def waiting_blocks(case, count, comment="waiting"):
+    for _ in range(count):
+        case.idle_slot(comment=comment)
+
+
+def stop_slot(case, rng):
+    """Last crossing with a restart and the six drain slots, after which the slot waits."""
+    slot = traffic_slot(case, rng, comment="last crossing, restart")
+    case.apb_write(slot, 2, regs.CTRL, regs.CTRL_RESTART, err=0)
+    for _ in range(6):
+        case.idle_slot(comment="drain")
+
+
+def release(case, accepts, comment):
+    """The stream released in a waiting block, drained, and a block by which it must be."""
+    ready = case.readout.ready
+    first = blocks(case)
+    if not ready.block:
+        ready.block = first
+    else:
+        ready.holds = ready.holds[:-1] + ((ready.holds[-1][0], first),)
+    waiting_blocks(case, 2, comment)
+    case.stim.idle(case.drain_cycles(accepts, "always"))
+    ready.drained = ready.drained + (blocks(case),)
+    waiting_blocks(case, 2, "stream drained")
+
+
+@test
+def readout_throttle():
+    from . import gen
+
+    case = ReadoutCase("readout_throttle", 107, Ready("always", 0, 0, scheduled=True))
+    rng = case.rng
+    settings = gen.menu_settings(rng)
+    settings[regs.READOUT] = readout_value(10, 3)
+    case.start(settings)
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    plan = Plan(case, rng)
+
+    # stream held from the start, so throttle rises with the 16th of 21 accepts at W 3 and a
+    # window error then fits as the 64th crossing between two drops
+    accepts = set(range(12, 73, 3)) | {75, 81, 91}
+    commits = {77: (3, 1), 85: (10, 1)}
+    while plan.count < 96:
+        if plan.count in commits:
+            plan.commit(*commits[plan.count])
+            continue
+        fc = (1 if plan.count == 0 else 0) | (ACCEPT if plan.count in accepts else 0)
+        plan.crossing(fc=fc, comment="crossing-zero" if fc & 1 else "")
+    stop_slot(case, rng)
+    waiting_blocks(case, 2, "waiting, stream held")
+    for address in (RO_OCCUPANCY, RO_THROTTLE_COUNT, RO_ACCEPT_COUNT, RO_DROP_COUNT,
+                    RO_WINDOW_ERROR_COUNT, RO_WATERMARK, regs.IRQ_STATUS):
+        case.stim.read(address)
+    case.stim.write(RO_THROTTLE_COUNT, 0)
+    case.stim.read(RO_THROTTLE_COUNT)
+
+    # marks moved while 64 crossings are held
+    for high, low in ((100, 40), (100, 64), (64, 10), (65, 64), (48, 32)):
+        case.stim.write(RO_WATERMARK, marks(high, low))
+        case.stim.read(RO_WATERMARK)
+        waiting_blocks(case, 2, f"marks H {high} Lw {low}")
+    release(case, plan.accepts, "waiting, stream released")
+    for address in (RO_OCCUPANCY, RO_THROTTLE_COUNT):
+        case.stim.read(address)
+
+    # marks H 6 and Lw 3 at W 1, stream held again from the crossing-zero
+    case.stim.write(RO_WATERMARK, marks(6, 3))
+    case.readout.ready.holds = ((blocks(case), None),)
+    plan.count = 0
+    accepts = set(range(12, 30, 3))
+    while plan.count < 40:
+        fc = (1 if plan.count == 0 else 0) | (ACCEPT if plan.count in accepts else 0)
+        plan.crossing(fc=fc, comment="crossing-zero" if fc & 1 else "")
+    stop_slot(case, rng)
+    waiting_blocks(case, 2, "waiting, stream held")
+    for address in (RO_OCCUPANCY, RO_THROTTLE_COUNT, RO_ACCEPT_COUNT, RO_DROP_COUNT):
+        case.stim.read(address)
+    release(case, [1] * len(accepts), "waiting, stream released")
+    for address in (RO_OCCUPANCY, RO_THROTTLE_COUNT, RO_WATERMARK):
+        case.stim.read(address)
+    case.stim.end(24)
+    case.notes.append("stream held from the start, 64 crossings held with drops, marks moved "
+                      "while waiting, then marks H 6 and Lw 3 at W 1 with the stream held "
+                      "again")
+    return case
+
+
+@test
+def readout_midrun():
+    from . import gen
+
+    case = ReadoutCase("readout_midrun", 108, Ready("always", 0, 0, scheduled=True))
+    rng = case.rng
+    settings = gen.menu_settings(rng)
+    settings[regs.READOUT] = readout_value(10, 3)
+    case.start(settings)
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    plan = Plan(case, rng)
+
+    # the accepts right after each release still find the derandomizer full
+    first_hold, first_release, second_hold, second_release = 50, 120, 400, 480
+    accepts = {12, 20, 28}
+    accepts |= set(range(first_hold + 2, first_hold + 68, 3))
+    accepts |= set(range(first_release, first_release + 22, 3))
+    accepts |= set(range(second_hold + 2, second_hold + 72, 3))
+    accepts |= {second_release, second_release + 3}
+    # the first events held carry every core tower, so they leave slowly after the release
+    heavy = range(first_hold - 8, first_hold + 10)
+    while plan.count < second_release + 12:
+        count = plan.count
+        fc = (1 if count == 0 else 0) | (ACCEPT if count in accepts else 0)
+        raw = gen.moderate(rng)
+        if count in heavy:
+            raw = full_core(rng, raw)
+        case.slot(raw, fc=fc, comment="crossing-zero" if fc & 1 else "")
+        if fc & ACCEPT:
+            plan.accepts.append(3)
+        plan.count += 1
+    case.readout.ready.holds = ((first_hold, first_release), (second_hold, second_release))
+    case.readout.ready.drained = (first_hold, second_hold)
+    stop_slot(case, rng)
+    case.stim.idle(case.drain_cycles(plan.accepts, "always"))
+    case.readout.ready.drained += (blocks(case),)
+    waiting_blocks(case, 2, "stream drained")
+    for address in (RO_OCCUPANCY, RO_ACCEPT_COUNT, RO_DROP_COUNT, RO_WINDOW_ERROR_COUNT,
+                    regs.IRQ_STATUS):
+        case.stim.read(address)
+    case.stim.end(24)
+    case.notes.append(f"stream free, held over slots {first_hold} to {first_release - 1} and "
+                      f"{second_hold} to {second_release - 1}, accepts at W 3 fill the "
+                      "derandomizer in each hold and go on after the release")
+    return case
+
+
+@test
+def readout_inject():
+    from . import gen
+    from . import monitor as mon
+    from .gen_monitor import TEST_PULSE, random_pattern
+
+    case = ReadoutCase("readout_inject", 109, Ready("always", 0, 0))
+    rng = case.rng
+    settings = gen.menu_settings(rng)
+    settings[regs.READOUT] = readout_value(8, 3)
+    settings[regs.link_mask(0)] = 1 << 9
+    case.start(settings)
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    silent = [link for link in range(geo.LINKS) if link != 22]
+
+    def write_pattern(words):
+        for word in range(8):
+            for link in range(geo.LINKS):
+                case.stim.write(mon.pattern(word, link), int(words[link, word]))
+
+    # every link injected on every crossing, link 9 masked and link 22 silent
+    write_pattern(random_pattern(rng))
+    case.stim.write(mon.inject_select(0), 0xFFFF_FFFF)
+    case.stim.write(mon.inject_select(1), 0xF)
+    case.stim.write(mon.INJECT_CTRL, mon.INJECT_ENABLE | mon.INJECT_EVERY)
+    accepts = []
+    for number in range(40):
+        fc = (1 if number == 0 else 0) | (ACCEPT if number >= 10 and number % 5 == 0 else 0)
+        case.slot(gen.moderate(rng), fc=fc, links=silent)
+        if fc & ACCEPT:
+            accepts.append(3)
+    stop_slot(case, rng)
+    case.stim.write(mon.INJECT_CTRL, 0)
+    case.stim.idle(40)
+
+    # half of the links on test pulses only, so windows mix injected and plain crossings
+    write_pattern(random_pattern(rng))
+    case.stim.write(mon.inject_select(0), 0x5555_5555)
+    case.stim.write(mon.inject_select(1), 0x5)
+    case.stim.write(mon.INJECT_CTRL, mon.INJECT_ENABLE)
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    for number in range(50):
+        fc = 1 if number == 0 else (TEST_PULSE if number % 4 == 1 else 0)
+        if number >= 10 and number % 4 == 3:
+            fc |= ACCEPT
+            accepts.append(3)
+        case.slot(gen.moderate(rng), fc=fc, links=silent)
+    case.notes.append("injection of every link on every crossing, then of half of the links on "
+                      "test pulses, link 9 masked and link 22 silent, L 8 and W 3")
+    case.close(gen.moderate(rng), links=silent, accepts=accepts)
+    return case
+
+
+@test
+def readout_lost():
+    from . import gen
+
+    case = ReadoutCase("readout_lost", 110,
+                       Ready("always", 0, 0, scheduled=True, lossy=True))
+    rng = case.rng
+    settings = gen.menu_settings(rng)
+    settings[regs.READOUT] = readout_value(480, 3)
+    case.start(settings)
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+
+    # accepts in every slot at L 480 and W 3 read rows that are written again 32 slots later.
+    # The crossings they read are nearly empty, so the stream keeps up with the copy and the
+    # derandomizer fills with windows not yet copied.
+    burst = range(490, 530)
+    spaced = range(650, 700, 10)
+    drained = 640
+    light = range(burst[0] - 480, burst[-1] - 477)
+    accepts = []
+    for count in range(spaced[-1] + 6):
+        fc = 1 if count == 0 else 0
+        if count in burst or count in spaced:
+            fc |= ACCEPT
+            accepts.append(3)
+        if count in light:
+            raw = traffic.noise(rng, traffic.empty(), 0.004, top=3)
+        else:
+            raw = gen.moderate(rng)
+        case.slot(raw, fc=fc, comment="crossing-zero" if fc & 1 else "")
+    case.readout.ready.drained = (drained,)
+    stop_slot(case, rng)
+    case.stim.idle(case.drain_cycles(accepts, "always"))
+    case.readout.ready.drained += (blocks(case),)
+    waiting_blocks(case, 2, "stream drained")
+    for address in (RO_OCCUPANCY, RO_ACCEPT_COUNT, RO_WINDOW_ERROR_COUNT):
+        case.stim.read(address)
+    case.stim.end(24)
+    case.notes.append(f"accepts in slots {burst[0]} to {burst[-1]} at L 480 and W 3, a record "
+                      "of those may be lost and an event may be dropped, then accepts every "
+                      f"10 slots from slot {spaced[0]} after the stream has drained")
     return case

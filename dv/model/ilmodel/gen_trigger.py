@@ -1,3 +1,5 @@
+import numpy as np
+
 from . import geometry as geo
 from . import physics
 from . import regs
@@ -202,4 +204,74 @@ def eg_priority():
     for crossing in model.crossings:
         if crossing.block in plans:
             case.notes.append(check_case(crossing, plans[crossing.block]))
+    return case
+
+
+# e/gamma traffic
+
+# electron-mode codes of the menu of gen.menu_settings and their EM ET bands
+MENU_BANDS = {1: (6, 14), 2: (14, 30), 4: (30, 90), 5: (90, 250), 6: (250, 900)}
+
+
+def eg_deposit(rng, raw, row, column):
+    """A shower in the band of an enabled plane's class, with a share in one neighbour, and
+    sometimes a spoiler: hadronic energy, a hot ring tower or a second core of the same class."""
+    from . import gen
+
+    classes = [code for code in MENU_BANDS if code <= geo.PLANES]
+    code = classes[int(rng.integers(len(classes)))]
+    low, high = MENU_BANDS[code]
+    energy = float(rng.uniform(low * 1.15 + 1, high * 0.95))
+    draw = rng.random()
+    had_share = float(rng.uniform(0.3, 2.0)) if draw < 0.1 else 0.0
+    partner = gen.PARTNERS[int(rng.integers(len(gen.PARTNERS)))]
+    traffic.shower(rng, raw, row, column, energy, partner, had_share=had_share)
+    if 0.1 <= draw < 0.2:
+        dr, dc = [(-1, -1), (-1, 2), (2, -1), (2, 2), (-1, 0), (0, 2)][int(rng.integers(6))]
+        traffic.put(raw, row + dr, column + dc, traffic.code(energy * rng.uniform(0.5, 1.5)))
+    elif 0.2 <= draw < 0.25:
+        traffic.put(raw, row + 1, column + 1, traffic.code(energy))
+    elif 0.25 <= draw < 0.28:
+        traffic.put(raw, row, column, traffic.SATURATED)
+    return code
+
+
+def eg_crossing(rng, number):
+    """Quiet noise, e/gamma showers on core towers in turn and at random, edge and halo
+    showers, and a jet now and then."""
+    raw = traffic.empty()
+    traffic.noise(rng, raw, float(rng.choice([0.0, 0.05, 0.2, 0.5])), top=2)
+    position = number % (geo.CORE * geo.CORE)
+    eg_deposit(rng, raw, geo.HALO + position // geo.CORE, geo.HALO + position % geo.CORE)
+    first, last = geo.HALO - 1, geo.ROWS - geo.HALO + 1
+    extra = int(rng.poisson(max(geo.REGIONS // 8, 0.3)))
+    for _ in range(extra):
+        eg_deposit(rng, raw, int(rng.integers(first, last)), int(rng.integers(first, last)))
+    if rng.random() < 0.1:
+        traffic.jet(rng, raw, int(rng.integers(0, geo.ROWS - 3)),
+                    int(rng.integers(0, geo.COLS - 3)), int(rng.integers(2, 5)),
+                    float(rng.uniform(20, 300)))
+    return raw
+
+
+@test
+def physics_eg():
+    from . import gen
+
+    case = Case("physics_eg", 23)
+    rng = case.rng
+    case.start(gen.menu_settings(rng))
+    case.skew = gen.spread_skews(rng)
+    case.notes.append("link skews " + " ".join(str(int(skew)) for skew in case.skew))
+    for number in range(2000):
+        case.slot(eg_crossing(rng, number), fc=1 if number == 0 else 0)
+    case.finish(eg_crossing(rng, 2000))
+
+    model = case.run()
+    planes = np.zeros(geo.PLANES, dtype=np.int64)
+    for crossing in model.crossings:
+        planes += crossing.physics.region_eflag.reshape(geo.PLANES, -1).sum(axis=1)
+    with_candidate = sum(int(crossing.physics.region_eflag.any()) for crossing in model.crossings)
+    case.notes.append(f"{with_candidate} of {len(model.crossings)} crossings with a candidate, "
+                      "E-flags per plane " + " ".join(str(int(count)) for count in planes))
     return case

@@ -60,6 +60,9 @@ SPY_SETTLE = geo.PHASES
 IRQ_LAG = 3
 
 
+IRQ_BITS = (regs.IRQ_LINK_ERROR, regs.IRQ_SELFCHECK, regs.IRQ_SPY_DONE, regs.IRQ_HOT_TOWER)
+
+
 def link_crc_count(link):
     return LINK_BASE + 16 * link
 
@@ -104,7 +107,8 @@ def _register_table():
         table[link_bcid_count(link)] = ("RC", 0xFFFF_FFFF, 0)
         table[link_down_count(link)] = ("RC", 0xFFFF_FFFF, 0)
         table[link_status(link)] = ("RO", 0x0F07, LINK_STATUS_RESET)
-    for plane in range(1, geo.PLANES + 1):
+    # planes that the build does not have read 0
+    for plane in range(1, geo.FULL.planes + 1):
         table[eg_rate(plane)] = ("RC", 0xFFFF_FFFF, 0)
     table[JET_RATE] = ("RC", 0xFFFF_FFFF, 0)
     table[HOT_CTRL] = ("RW", 0xFFFF_FFFF, HOT_CTRL_RESET)
@@ -154,7 +158,7 @@ def name(address):
     if PATTERN <= address < PATTERN + 32 * LINK_STRIDE:
         index = (address - PATTERN) // 4
         return f"PATTERN[{index // LINK_STRIDE}][{index % LINK_STRIDE}]"
-    names = {EG_RATE + 4 * p: f"EG_RATE[{p + 1}]" for p in range(geo.PLANES)}
+    names = {EG_RATE + 4 * p: f"EG_RATE[{p + 1}]" for p in range(geo.FULL.planes)}
     names.update({hot_map(q): f"HOT_MAP[{q}]" for q in range(MAP_WORDS)})
     names.update({JET_RATE: "JET_RATE", HOT_CTRL: "HOT_CTRL", OCCUPANCY: "OCCUPANCY",
                   SELFCHECK_STATUS: "SELFCHECK_STATUS", SELFCHECK_COUNT: "SELFCHECK_COUNT",
@@ -214,32 +218,69 @@ def check_irq(slot, phase, value=None):
     slot.irq_checks.append([phase, value])
 
 
-class History:
-    """Values of one register, each change placed somewhere in a window of cycles."""
+class Masked:
+    """A read expectation that checks only the bits in which every possible value agrees."""
 
-    def __init__(self, address, value):
+    def __init__(self, values):
+        values = sorted(values)
+        differ = 0
+        for value in values[1:]:
+            differ |= value ^ values[0]
+        self.mask = ~differ & 0xFFFF_FFFF
+        self.data = values[0] & self.mask
+
+    def __format__(self, spec):
+        return f"{self.data:{spec}}/{self.mask:{spec}}"
+
+
+class Choice(frozenset):
+    """Values of a change whose outcome the specification leaves to the timing."""
+
+
+def _constant(value):
+    return lambda old: value
+
+
+class History:
+    """Values of one register, each change placed somewhere in a window of cycles.
+
+    On a register with meets (a counter or a W1C register) a software write and a change of
+    the unit may fall in overlapping windows. Either order can then happen, and in a common
+    cycle the write comes first, as the requests-that-meet rules give: the counter reads the
+    step and a set bit stays set. Such a history is tangled, and its reads are found by trying
+    every cycle of every change in the overlapping windows."""
+
+    def __init__(self, address, value, meets=False):
         self.address = address
         self.initial = value
         self.value = value
         self.changes = []
+        self.meets = meets
+        self.tangled = False
+        self.clusters = None
 
-    def set(self, first, last, value, hard=False, write=False):
-        if value == self.value and not hard:
+    def set(self, first, last, value, hard=False, write=False, step=None):
+        if value == self.value and not hard and not self.meets:
             return
         # changes of the unit come in crossing order, but a write may fall on either side
         if self.changes and first <= self.changes[-1][1] and not hard and (
                 write != self.changes[-1][3]):
-            raise StimulusError(f"{name(self.address)} changes twice in cycles "
-                                f"{self.changes[-1][0]}..{last} in an order the model cannot "
-                                "pin down")
-        self.changes.append((first, last, value, write))
+            if not self.meets or self.changes[-1][5]:
+                raise StimulusError(f"{name(self.address)} changes twice in cycles "
+                                    f"{self.changes[-1][0]}..{last} in an order the model "
+                                    "cannot pin down")
+            self.tangled = True
+        self.changes.append((first, last, value, write, step or _constant(value), hard))
         self.value = value
+        self.clusters = None
 
     def possible(self, first, last):
         """Values a read completing in one of the cycles first to last can return."""
+        if self.tangled:
+            return self.possible_tangled(first, last)
         settled = None
         found = set()
-        for index, (begin, end, value, _) in enumerate(self.changes):
+        for index, (begin, end, value, *_) in enumerate(self.changes):
             if end < first:
                 settled = index
                 continue
@@ -247,6 +288,100 @@ class History:
                 break
             found.add(value)
         found.add(self.changes[settled][2] if settled is not None else self.initial)
+        return found
+
+    # tangled histories
+
+    def group(self):
+        """Changes in clusters, each as (first, last, changes). A change joins the clusters
+        that hold a change of the other kind (write or unit) with an overlapping window, and
+        every cluster after them. Otherwise it starts a cluster of its own, and is ordered after
+        the changes before it."""
+        if self.clusters is None:
+            self.clusters = []
+            for change in self.changes:
+                if change[5] and self.clusters and change[0] <= self.clusters[-1][1]:
+                    raise StimulusError(f"{name(self.address)}: a reset in cycles "
+                                        f"{change[0]}..{change[1]} meets another change")
+                joined = None
+                for index in range(len(self.clusters) - 1, -1, -1):
+                    if self.clusters[index][1] < change[0] - 64:
+                        break
+                    if any(other[3] != change[3] and other[0] <= change[1]
+                           and change[0] <= other[1] for other in self.clusters[index][2]):
+                        joined = index
+                if joined is None:
+                    self.clusters.append((change[0], change[1], [change]))
+                    continue
+                merged = [member for cluster in self.clusters[joined:] for member in cluster[2]]
+                merged.append(change)
+                self.clusters[joined:] = [(min(member[0] for member in merged),
+                                           max(member[1] for member in merged), merged)]
+        return self.clusters
+
+    @staticmethod
+    def timings(changes):
+        """Every placement of the changes in their windows: writes keep their order, and so do
+        the changes of the unit."""
+        placements = [[]]
+        for change in changes:
+            extended = []
+            for placed in placements:
+                floor = change[0]
+                for index in range(len(placed) - 1, -1, -1):
+                    if changes[index][3] == change[3]:
+                        floor = max(floor, placed[index])
+                        break
+                extended += [placed + [cycle] for cycle in range(floor, change[1] + 1)]
+            placements = extended
+            if len(placements) > 200_000:
+                raise StimulusError("too many placements of overlapping changes to try")
+        return placements
+
+    @staticmethod
+    def run_cluster(changes, cycles, start):
+        """Every list of (cycle, value after it) of one placement from a start value, writes
+        first in a common cycle. A change whose value is a Choice gives a list per value."""
+        order = sorted(range(len(changes)), key=lambda index: (cycles[index],
+                                                               not changes[index][3], index))
+        runs = [(start, [])]
+        for index in order:
+            extended = []
+            for value, steps in runs:
+                after = changes[index][4](value)
+                for option in (after if isinstance(after, Choice) else (after,)):
+                    extended.append((option, steps + [(cycles[index], option)]))
+            runs = extended
+        return [steps for _, steps in runs]
+
+    def possible_tangled(self, first, last):
+        states = {self.initial}
+        found = set()
+        reach = None
+        for low, high, changes in self.group():
+            if low > last:
+                break
+            if high < first:
+                states = {steps[-1][1] for placed in self.timings(changes) for start in states
+                          for steps in self.run_cluster(changes, placed, start)}
+                reach = high
+                continue
+            if first <= low:
+                found |= states
+            ends = set()
+            for placed in self.timings(changes):
+                for start in states:
+                    for steps in self.run_cluster(changes, placed, start):
+                        ends.add(steps[-1][1])
+                        for cycle in range(max(first, low), min(last, high) + 1):
+                            before = [value for at, value in steps if at < cycle]
+                            found.add(before[-1] if before else start)
+                            upto = [value for at, value in steps if at <= cycle]
+                            found.add(upto[-1] if upto else start)
+            states = ends
+            reach = high
+        if reach is None or last > reach:
+            found |= states
         return found
 
 
@@ -259,9 +394,12 @@ class Monitor:
         self.control = model.control
         self.blocks = model.stimulus.blocks()
         self.histories = {}
-        self.irq_events = {bit: [] for bit in (regs.IRQ_LINK_ERROR, regs.IRQ_SELFCHECK,
-                                               regs.IRQ_SPY_DONE, regs.IRQ_HOT_TOWER)}
-        self.reads = {"checked": 0, "unsettled": 0}
+        self.irq_events = {bit: [] for bit in IRQ_BITS}
+        self.branches = [(self.histories, self.irq_events)]
+        self.decisions = {}
+        self.open = []
+        self.spy_ends = []
+        self.reads = {"checked": 0, "masked": 0, "unsettled": 0}
         self.checks = []
         self.forces = []
         for block, slot in enumerate(self.blocks):
@@ -283,19 +421,31 @@ class Monitor:
     def history(self, address):
         history = self.histories.get(address)
         if history is None:
-            history = History(address, REGISTERS[address][2])
+            history = History(address, REGISTERS[address][2],
+                              meets=REGISTERS[address][0] in ("RC", "W1C"))
             self.histories[address] = history
         return history
 
     def value(self, address):
         return self.history(address).value
 
-    def set(self, address, first, last, value, hard=False, write=False):
-        self.history(address).set(first, last, value, hard, write)
+    def set(self, address, first, last, value, hard=False, write=False, step=None):
+        self.history(address).set(first, last, value, hard, write, step)
+
+    def set_choice(self, address, first, last, values):
+        """A change to one of several values, left open by the specification."""
+        if len(values) == 1:
+            self.set(address, first, last, next(iter(values)))
+            return
+        history = self.history(address)
+        history.tangled = True
+        choice = Choice(values)
+        history.set(first, last, min(values), step=lambda old: choice)
 
     def bump(self, address, first, last, amount=1):
         if amount:
-            self.set(address, first, last, min(self.value(address) + amount, 0xFFFF_FFFF))
+            self.set(address, first, last, min(self.value(address) + amount, 0xFFFF_FFFF),
+                     step=lambda old: min(old + amount, 0xFFFF_FFFF))
 
     def cut_at(self, cycle, first, last):
         """A change of a crossing started before a reset is lost if it falls in the reset."""
@@ -365,7 +515,7 @@ class Monitor:
             value = regs.merge(old, data, strobe, REGISTERS[address][1])
             for link in links:
                 state["select"][link] = bool(value >> (link - 32 * word) & 1)
-        elif PATTERN <= address < PATTERN + 32 * LINK_STRIDE:
+        elif address in REGISTERS and PATTERN <= address < PATTERN + 32 * LINK_STRIDE:
             verdicts = {self.pattern_refused(state, cycle) for cycle in
                         (access.access, access.latest)}
             if len(verdicts) > 1:
@@ -396,8 +546,9 @@ class Monitor:
             events.append((reset, 0, "reset", reset))
         for access in self.control.mon_accesses:
             events.append((access.access, 1, "access", access))
-        self.hot_writes = [(access.access, access.latest) for access in self.control.mon_accesses
-                           if access.write and access.addr & 0xFFFC == HOT_CTRL]
+        self.hot_accesses = [access for access in self.control.mon_accesses
+                             if access.write and access.addr & 0xFFFC == HOT_CTRL]
+        self.hot_writes = [(access.access, access.latest) for access in self.hot_accesses]
         for crossing in model.crossings:
             window = self.cut_at(crossing.cycle, crossing.cycle + LINK_FIRST,
                                  crossing.cycle + LINK_LAST)
@@ -425,9 +576,47 @@ class Monitor:
             for word in range(geo.PHASES):
                 self.obj_port[first + word] = [crossing.words[9 * link + word] for link in range(4)]
 
-        self.reset(None)
-        for _, _, kind, item in events:
-            getattr(self, "on_" + kind)(item)
+        # A spy trigger that meets its arming write may count or not. The first run counts
+        # every such trigger, and one more run for each leaves that one out. This covers every
+        # outcome because each capture ends before the next trigger that meets a write, which
+        # is checked.
+        self.branches = []
+        keys = None
+        for decisions in [{}] + [None] * 64:
+            if decisions is None:
+                if not keys:
+                    break
+                decisions = {keys.pop(0): False}
+            self.decisions = decisions
+            self.open = []
+            self.spy_ends = []
+            self.histories = {}
+            self.irq_events = {bit: [] for bit in IRQ_BITS}
+            self.reset(None)
+            for _, _, kind, item in events:
+                getattr(self, "on_" + kind)(item)
+            self.branches.append((self.histories, self.irq_events))
+            if keys is None:
+                keys = list(self.open)
+                met = set(keys)
+                starts = sorted(cycle for _, cycle in keys)
+                for start, following in zip(starts, starts[1:]):
+                    ends = [end for end in self.spy_ends if end > start]
+                    if not ends or ends[0] >= following:
+                        raise StimulusError(f"the spy capture after the trigger at cycle {start} "
+                                            "runs into the next trigger that meets a write")
+            elif not set(self.open) <= met:
+                raise StimulusError("a spy trigger meets an arming write only when another "
+                                    "trigger is left out")
+            if decisions:
+                (what, cycle), = decisions
+                later = [start for start in starts if start > cycle]
+                ends = [end for end in self.spy_ends if end > cycle]
+                if later and (not ends or ends[0] >= later[0]):
+                    raise StimulusError(f"the spy capture after the {what} at cycle {cycle} "
+                                        "runs into the next trigger that meets a write")
+        if keys:
+            raise StimulusError("more spy triggers meet arming writes than the model tries")
         for access in self.control.mon_accesses:
             if not access.write:
                 self.read(access)
@@ -441,6 +630,7 @@ class Monitor:
         self.counts = np.zeros(geo.CORE * geo.CORE, dtype=np.int64)
         self.window = 0
         self.hot = np.zeros(geo.CORE * geo.CORE, dtype=bool)
+        self.hot_alternatives = []
         self.spy = {"ctrl": 0, "armed": False, "at": None, "next": None,
                     "capture": None, "error": None}
 
@@ -462,7 +652,8 @@ class Monitor:
             self.set(address, first, last, 0, write=True)
         elif entry[0] == "W1C":
             low = regs.merge(0, access.data, access.strb, entry[1])
-            self.set(address, first, last, self.value(address) & ~low, write=True)
+            self.set(address, first, last, self.value(address) & ~low, write=True,
+                     step=lambda old: old & ~low)
         elif PATTERN <= address < PATTERN + 32 * LINK_STRIDE:
             if access.refused:
                 err = 1
@@ -490,7 +681,17 @@ class Monitor:
         if entry is None:
             fill(access, 0, 1)
             return
-        found = self.history(address).possible(access.access, access.latest)
+        histories = [branch[0].get(address) or History(address, entry[2])
+                     for branch in self.branches]
+        found = set().union(*(history.possible(access.access, access.latest)
+                              for history in histories))
+        tangled = len(histories) > 1 or histories[0].tangled
+        if tangled and len(found) > 1 and None not in found:
+            value = Masked(found)
+            if value.mask:
+                self.reads["masked"] += 1
+                fill(access, value, 0)
+                return
         if len(found) == 1 and None not in found:
             value = found.pop()
             if address == SPY_CTRL:
@@ -506,8 +707,9 @@ class Monitor:
     def on_link(self, item):
         crossing, (first, last), (hot_first, hot_last) = item
         release = crossing.cycle + RELEASE
+        single = self.single_window(release, hot_last)
         for start, end in self.hot_writes:
-            if start <= release < end:
+            if start <= release < end and not single:
                 raise StimulusError(f"a HOT_CTRL write completing in cycles {start}..{end} may "
                                     f"come before or after the release at {release}")
         status = crossing.status
@@ -533,6 +735,12 @@ class Monitor:
         self.window += 1
         control = self.value(HOT_CTRL)
         window, threshold = control & 0xFFFF, control >> 16
+        if single:
+            self.single_update(active, release, hot_first, hot_last)
+            return
+        if self.hot_alternatives:
+            raise StimulusError(f"the crossing at {crossing.cycle} uses a hot map that the "
+                                "model does not pin down")
         if window and self.window >= window:
             for start, end in self.hot_writes:
                 if release < start <= hot_last:
@@ -544,11 +752,60 @@ class Monitor:
                 self.irq_events[regs.IRQ_HOT_TOWER].append((hot_first, hot_last))
             self.hot = hot
             for word in range(MAP_WORDS):
-                bits = sum(1 << bit for bit in range(32) if hot[32 * word + bit])
+                bits = sum(1 << bit for bit in range(min(32, hot.size - 32 * word))
+                           if hot[32 * word + bit])
                 self.set(hot_map(word), hot_first, hot_last, bits)
             self.counts[:] = 0
             self.window = 0
         self.set(OCCUPANCY, hot_first, hot_last, int((active & ~old_map).sum()))
+
+    def single_window(self, release, hot_last):
+        """Whether a window of one crossing is in force around a crossing, with every HOT_CTRL
+        write near it keeping the value. Every crossing then ends a window, and a write that
+        meets one only decides whether that map update is made."""
+        control = self.value(HOT_CTRL)
+        if control & 0xFFFF != 1:
+            return False
+        near = [access for access in self.hot_accesses
+                if access.access <= hot_last and access.latest + 1 > release - geo.PHASES]
+        return all(access.data == control and access.strb == 0xF for access in near)
+
+    def single_update(self, active, release, hot_first, hot_last):
+        """The map update of a window of one crossing, which a HOT_CTRL write completing after
+        the release and no later than the update cancels."""
+        threshold = self.value(HOT_CTRL) >> 16
+        maps = [self.hot] + self.hot_alternatives
+        occupancy = {int((active & ~old).sum()) for old in maps}
+        self.set_choice(OCCUPANCY, hot_first, hot_last, occupancy)
+        lost = kept = False
+        near = [(start, end) for start, end in self.hot_writes
+                if end > release and start <= hot_last]
+        for start, end in near:
+            lost = True
+            kept = kept or start <= release or end > hot_first
+        kept = kept or not near
+        new = (active.astype(np.int64) >= threshold) if threshold else np.zeros_like(self.hot)
+        rising = {bool((new & ~old).any()) for old in maps}
+        if kept and True in rising:
+            certain = not lost and rising == {True}
+            self.irq_events[regs.IRQ_HOT_TOWER].append((hot_first, hot_last, certain))
+        if kept and not lost:
+            outcomes = [new]
+        elif kept:
+            outcomes = [new] + maps
+        else:
+            outcomes = maps
+        unique = []
+        for candidate in outcomes:
+            if not any((candidate == other).all() for other in unique):
+                unique.append(candidate)
+        self.hot, self.hot_alternatives = unique[0], unique[1:]
+        for word in range(MAP_WORDS):
+            values = {sum(1 << bit for bit in range(min(32, candidate.size - 32 * word))
+                          if candidate[32 * word + bit]) for candidate in unique}
+            self.set_choice(hot_map(word), hot_first, hot_last, values)
+        self.counts[:] = 0
+        self.window = 0
 
     # rate counters and self-check
 
@@ -574,7 +831,8 @@ class Monitor:
                 if (flags[plane - 1] != flags[0]).any():
                     differ |= 1 << (plane - 1)
             if differ:
-                self.set(SELFCHECK_STATUS, first, last, self.value(SELFCHECK_STATUS) | differ)
+                self.set(SELFCHECK_STATUS, first, last, self.value(SELFCHECK_STATUS) | differ,
+                         step=lambda old: old | differ)
                 self.bump(SELFCHECK_COUNT, first, last)
                 self.irq_events[regs.IRQ_SELFCHECK].append((first, last))
 
@@ -605,11 +863,14 @@ class Monitor:
             self.set(SPY_CTRL, first, last, value, write=True)
 
     def after_arming(self, cycle, what):
-        """Whether an event at cycle comes after the arming write completes."""
+        """Whether an event at cycle comes after the arming write completes. Where the write
+        may complete in the cycle of the event or after it, the branch decides."""
         early, late = self.spy["at"]
         if early <= cycle <= late:
-            raise StimulusError(f"the {what} at cycle {cycle} meets the arming write of SPY_CTRL "
-                                f"completing in cycles {early}..{late}")
+            key = (what, cycle)
+            if key not in self.decisions:
+                self.open.append(key)
+            return self.decisions.get(key, True)
         return cycle > late
 
     def on_error(self, release):
@@ -660,17 +921,22 @@ class Monitor:
             self.set(SPY_STATUS, done, done + SPY_SETTLE, SPY_DONE)
             self.set(SPY_CTRL, done, done + SPY_SETTLE, spy["ctrl"] & ~1)
             self.irq_events[regs.IRQ_SPY_DONE].append((done, done + SPY_SETTLE))
+            self.spy_ends.append(done)
 
     # interrupts
 
     def irq_bit(self, bit, cycle, lag=0):
         """1 or 0 for the bit of IRQ_STATUS held at cycle, None where it is not pinned down."""
+        states = {self.irq_branch(branch[1][bit], bit, cycle, lag) for branch in self.branches}
+        return states.pop() if len(states) == 1 else None
+
+    def irq_branch(self, events, bit, cycle, lag):
         floor = max([first for first in self.resets if first <= cycle], default=-1)
         clears = [at for at, bits in self.control.irq_clears if bits & bit and at < cycle]
         floor = max(clears + [floor])
         certain = possible = False
-        for first, last in self.irq_events[bit]:
-            if first >= floor and last + lag < cycle:
+        for first, last, *maybe in events:
+            if first >= floor and last + lag < cycle and maybe in ([], [True]):
                 certain = True
             if last >= floor and first <= cycle:
                 possible = True
@@ -711,8 +977,13 @@ class Monitor:
         return result
 
     def note(self):
-        return (f"monitoring reads: {self.reads['checked']} checked, {self.reads['unsettled']} "
-                f"unsettled (x), {len(self.injected)} injected crossings")
+        masked = f", {self.reads['masked']} masked" if self.reads["masked"] else ""
+        if len(self.branches) > 1:
+            masked += (f", {len(self.branches) - 1} spy triggers that may meet their arming "
+                       "write")
+        return (f"monitoring reads: {self.reads['checked']} checked{masked}, "
+                f"{self.reads['unsettled']} unsettled (x), {len(self.injected)} injected "
+                "crossings")
 
 
 def fill(access, data, err):

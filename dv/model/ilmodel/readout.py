@@ -1,10 +1,11 @@
+import copy
 from dataclasses import dataclass, field
 
 import numpy as np
 
 from . import geometry as geo
 from . import regs
-from .chip import Model
+from .chip import Model, ModelError
 from .crc import crc16_rows
 from .stim import Slot, StimulusError
 
@@ -19,6 +20,9 @@ CODES_PER_BEAT = 4
 BEAT_MASK = (1 << 64) - 1
 STATUS_BITS = 3
 FIRST_STATUS_LINKS = 21
+RECORD_FIXED_BEATS = 7
+BITMAP_BEATS = 4
+LOST_BIT = 53
 
 RO_WATERMARK = 0x8000
 RO_OCCUPANCY = 0x8004
@@ -55,15 +59,25 @@ class Event:
     slots: list = field(default_factory=list)
     beats: list = None
     sent: int = None
+    may_drop: bool = False
+    flag_open: bool = False
+    may_lose: bool = False
 
 
 @dataclass
 class Ready:
     """Sink ready pattern as the case file gives it: at most `beats` beats before block `block`,
-    then `pattern`."""
+    then `pattern`. A scheduled sink is also held low over the blocks of `holds` (first block,
+    block that ends the hold), and `drained` names the blocks by whose start every event
+    accepted before them must have been sent. With `lossy`, accepts may come faster than every
+    three slots, and an accept whose drop depends on the stream timing may be dropped or not."""
     pattern: str = "always"
     block: int = 0
     beats: int = 0
+    scheduled: bool = False
+    holds: tuple = ()
+    drained: tuple = ()
+    lossy: bool = False
 
     def line(self):
         return f"ready {self.pattern} {self.block} {self.beats}"
@@ -80,6 +94,16 @@ class Readout:
         self.held_stream = 0
         self.high_from = {}
         self.reset_number = 0
+        self.schedule = None
+        self.kept = []
+        self.mark_changes = [(0, WATERMARK_RESET)]
+        self.throttle_clears = [0]
+        self.late_reads = []
+        self.lossy_until = -1
+        self.drop_open = False
+        self.throttle = None
+        self.trial = False
+        self.beats = None
         self.clear()
 
     def bind(self, control, timeline):
@@ -89,6 +113,8 @@ class Readout:
                             if self.ready.block < len(timeline.block_start) else timeline.cycles)
         self.reset_starts = [first for first, _ in timeline.resets]
         self.scanned = 0
+        if self.ready.scheduled:
+            self.schedule = Schedule(self.ready, timeline)
 
     def clear(self):
         self.slot_of = {}
@@ -117,9 +143,16 @@ class Readout:
 
     def accept(self, cycle, slot):
         self.sync(cycle + 1)
-        if self.last_accept is not None and slot.count - self.last_accept < ACCEPT_SPACING:
-            raise StimulusError(f"cycle {cycle}: accepts {slot.count - self.last_accept} slots "
-                                "apart can lose window rows, which is not pinned down")
+        if self.last_accept is not None and slot.count - self.last_accept < ACCEPT_SPACING \
+                and not self.trial:
+            if not self.ready.lossy or self.schedule is None:
+                raise StimulusError(f"cycle {cycle}: accepts {slot.count - self.last_accept} "
+                                    "slots apart can lose window rows, which is not pinned down")
+            # rows can be lost from here until the stream is drained, the accept before
+            # included
+            self.lossy_until = self.schedule.next_drained(cycle)
+            if self.events:
+                self.events[-1].may_lose = True
         self.last_accept = slot.count
         latency = slot.settings.readout_latency
         window = slot.settings.readout_window or 1
@@ -140,6 +173,7 @@ class Readout:
 
         event = Event(self.next_number, self.reset_number, cycle, slot.count, latency, window,
                       error, slots=[] if error else rows)
+        event.may_lose = cycle < self.lossy_until
         self.next_number = (self.next_number + 1) & NUMBER_MASK
         self.events.append(event)
         size = 1 if error else window
@@ -147,7 +181,12 @@ class Readout:
 
         # the stream has taken no beat yet, so the occupancy is the sum of the events held,
         # and otherwise the stream timing is unknown and the event is taken as not dropped
-        if cycle < self.ready_cycle and self.ready.beats == 0:
+        if self.schedule is not None:
+            fits = self.fits(cycle, size)
+            if fits is None:
+                self.open_drop(event, cycle, size, error, window)
+                return
+        elif cycle < self.ready_cycle and self.ready.beats == 0:
             self.held_stream += 1
             fits = self.held + size <= capacity
         else:
@@ -162,13 +201,51 @@ class Readout:
             self.raise_irq(regs.IRQ_DERAND_OVERFLOW, cycle)
             return
         self.held += size
+        if self.schedule is not None:
+            beats = self.beats.get(cycle) if self.beats else None
+            self.kept.append(self.schedule.place(cycle, size, error, window, beats))
         event.after_drop = self.drop_pending
+        event.flag_open = self.drop_open
         self.drop_pending = False
+        self.drop_open = False
         if self.held >= self.watermark & 0xFF:
             self.high_from.setdefault(self.reset_number, cycle + 2)
         if error:
             self.count(RO_WINDOW_ERROR_COUNT, cycle)
             self.raise_irq(regs.IRQ_WINDOW_ERROR, cycle)
+
+    def occupancy(self, cycle, bound):
+        """Occupancy of a cycle with the events released as early (0) or as late (1) as the
+        stream allows."""
+        return sum(held.size[bound] for held in self.kept
+                   if held.accept < cycle < held.release[bound])
+
+    def fits(self, cycle, size):
+        """Whether the event fits, or None in a lossy case where that depends on the stream."""
+        capacity = 4 * geo.DERAND_EVENTS
+        low, high = self.occupancy(cycle, 0), self.occupancy(cycle, 1)
+        if (low + size <= capacity) != (high + size <= capacity):
+            if self.ready.lossy:
+                return None
+            raise StimulusError(f"cycle {cycle}: the accept fits beside an occupancy of {low} "
+                                f"but not of {high}, so its drop depends on the stream timing")
+        return high + size <= capacity
+
+    def open_drop(self, event, cycle, size, error, window):
+        """An event that may be dropped: held at the latest, absent at the earliest, and the
+        drop count and the interrupt cause no longer pinned down."""
+        if error:
+            raise StimulusError(f"cycle {cycle}: a window error whose drop depends on the "
+                                "stream timing")
+        event.may_drop = True
+        event.flag_open = self.drop_open or self.drop_pending
+        self.drop_open = True
+        beats = self.beats.get(cycle) if self.beats else None
+        held = self.schedule.place(cycle, size, error, window, beats, counted=False)
+        self.kept.append(held)
+        for address in (RO_DROP_COUNT, regs.IRQ_STATUS):
+            self.control.unsettle(address, cycle, self.timeline.cycles + 1,
+                                  "an accept whose drop depends on the stream timing")
 
     def count(self, address, cycle):
         self.counter[address] = min(self.counter[address] + 1, COUNTER_MAX)
@@ -188,6 +265,14 @@ class Readout:
             return self.counter[address], 0
         if address == RO_WATERMARK:
             return self.watermark, 0
+        if self.trial and address in (RO_OCCUPANCY, RO_THROTTLE_COUNT):
+            return 0, 0
+        if self.schedule is not None and address in (RO_OCCUPANCY, RO_THROTTLE_COUNT):
+            if self.control.state != "waiting":
+                raise StimulusError(f"cycle {cycle}: {NAMES[address]} is read while the slot "
+                                    "runs")
+            self.late_reads.append((cycle, address))
+            return None, 0
         if address in NAMES:
             raise StimulusError(f"cycle {cycle}: {NAMES[address]} depends on the stream timing "
                                 "and is not modelled")
@@ -201,9 +286,18 @@ class Readout:
         if address == RO_WATERMARK:
             value = regs.merge(self.watermark, data, strobe, WATERMARK_MASK)
             pending.append(lambda: setattr(self, "watermark", value))
+            self.mark_changes.append((cycle + 1, value))
             return 0
         if address == RO_THROTTLE_COUNT:
-            raise StimulusError(f"cycle {cycle}: RO_THROTTLE_COUNT is not modelled")
+            if self.trial:
+                return 0
+            if self.schedule is None:
+                raise StimulusError(f"cycle {cycle}: RO_THROTTLE_COUNT is not modelled")
+            if self.control.state != "waiting":
+                raise StimulusError(f"cycle {cycle}: RO_THROTTLE_COUNT is cleared while the "
+                                    "slot runs")
+            self.throttle_clears.append(cycle + 1)
+            return 0
         return 1
 
     # events
@@ -219,8 +313,77 @@ class Readout:
             for offset, record in enumerate(event.slots):
                 beats += record_beats(by_cycle[record.cycle], offset, record.count)
             event.beats = beats
+        if self.schedule is not None:
+            self.schedule.check_drained(self)
+            self.throttle = self.throttle_trace()
+            self.fill_late_reads()
+
+    def throttle_trace(self):
+        """Occupancy of every cycle for the earliest and the latest releases, and throttle for
+        each of those with a watermark write in force from the next cycle or one later."""
+        end = self.timeline.cycles + 1
+        occupancy = np.zeros((2, end + 1), dtype=np.int64)
+        for held in self.kept:
+            for bound in (0, 1):
+                occupancy[bound, held.accept + 1] += held.size[bound]
+                occupancy[bound, min(held.release[bound], end)] -= held.size[bound]
+        occupancy = np.cumsum(occupancy, axis=1)
+        throttle = np.zeros((4, end + 1), dtype=np.int8)
+        reset = self.timeline.rst
+        for delay in (0, 1):
+            high_mark = np.zeros(end + 1, dtype=np.int64)
+            low_mark = np.zeros(end + 1, dtype=np.int64)
+            for cycle, value in self.mark_changes:
+                cycle += delay if cycle else 0
+                high_mark[cycle:] = value & 0xFF
+                low_mark[cycle:] = value >> 16 & 0xFF
+            for bound in (0, 1):
+                level = 0
+                for cycle in range(end - 1):
+                    if reset[cycle] or (cycle and reset[cycle - 1]):
+                        level = 0
+                    elif occupancy[bound, cycle] >= high_mark[cycle]:
+                        level = 1
+                    elif occupancy[bound, cycle] <= low_mark[cycle]:
+                        level = 0
+                    throttle[2 * delay + bound, cycle + 1] = level
+        return occupancy, throttle
+
+    def pinned(self, cycle):
+        """throttle of a cycle, or None where the stream timing or a write leaves it open."""
+        levels = self.throttle[1][:, cycle]
+        if (levels != levels[0]).any():
+            return None
+        return int(levels[0])
+
+    def fill_late_reads(self):
+        occupancy = self.throttle[0]
+        reads = {access.access: access for access in self.timeline.accesses
+                 if not access.write}
+        phases = [slot.cycle for slot in self.control.slots]
+        for cycle, address in self.late_reads:
+            if address == RO_OCCUPANCY:
+                # the value of one of the two cycles before the completing access phase
+                span = occupancy[:, cycle - 2:cycle + 1]
+                if (span != span[0, 0]).any():
+                    raise StimulusError(f"cycle {cycle}: RO_OCCUPANCY is not pinned down, "
+                                        f"{span.min()} to {span.max()} crossings")
+                value = int(span[0, 0])
+            else:
+                since = max(clear for clear in self.throttle_clears if clear <= cycle)
+                counted = [phase for phase in phases if since <= phase < cycle]
+                if counted and counted[-1] > cycle - ACCEPT_SETTLE:
+                    raise StimulusError(f"cycle {cycle}: RO_THROTTLE_COUNT read right after a "
+                                        "slot start")
+                levels = [self.pinned(phase) for phase in counted]
+                if None in levels:
+                    raise StimulusError(f"cycle {cycle}: RO_THROTTLE_COUNT counts a slot whose "
+                                        "throttle is not pinned down")
+                value = min(sum(levels), COUNTER_MAX)
+            expect_read(reads[cycle], value)
 
     def sent(self):
+        """Events that are sent, those that may be dropped included."""
         return [event for event in self.events if not event.dropped]
 
     def lines(self):
@@ -248,12 +411,43 @@ class Readout:
                     output.append(("partial", event))
                     event.sent = budget
                 budget -= len(event.beats)
+        if self.schedule is not None:
+            lines += self.schedule.lines(self)
         lines.append(f"stream {len(output)}")
         for kind, event in output:
             beats = event.beats if kind == "event" else event.beats[:event.sent]
             words = " ".join(f"{beat:016x}" for beat in beats)
             lines.append(f"{kind} {event.reset} {words}")
+            if event.may_drop:
+                lines.append("may_drop")
+            if event.flag_open:
+                lines.append("flag_open")
+            if event.may_lose:
+                for offset, record in enumerate(event.slots):
+                    words = " ".join(f"{beat:016x}" for beat in lost_beats(offset, record.count))
+                    lines.append(f"may_lose {offset} {words}")
+        if self.schedule is not None:
+            return lines + self.throttle_cycle_lines()
         return lines + self.throttle_lines()
+
+    def throttle_cycle_lines(self):
+        """throttle in every slot block cycle where it is pinned down, by cycle index
+        PHASES * block + phase."""
+        lines = []
+        run = None
+        for block, start in enumerate(self.timeline.block_start):
+            for phase in range(geo.PHASES):
+                index = geo.PHASES * block + phase
+                level = self.pinned(start + phase)
+                if run is not None and (level != run[2] or index != run[1] + 1):
+                    lines.append(f"throttle_cycles {run[0]} {run[1]} {run[2]}")
+                    run = None
+                if level is None:
+                    continue
+                run = (run[0] if run else index, index, level)
+        if run is not None:
+            lines.append(f"throttle_cycles {run[0]} {run[1]} {run[2]}")
+        return lines
 
     def throttle_lines(self):
         """throttle at phase 0 while the stream is held: the occupancy only grows, so throttle
@@ -278,9 +472,125 @@ class Readout:
         dropped = sum(event.dropped for event in self.events)
         text = (f"readout: {len(self.events)} accepts, {len(sent)} events, {records} records, "
                 f"{errors} window errors, {dropped} dropped")
+        if self.schedule is not None:
+            pinned = sum(self.pinned(start + phase) is not None
+                         for start in self.timeline.block_start for phase in range(geo.PHASES))
+            holds = [f"{first} to {last - 1}" for first, last in self.ready.holds]
+            if self.ready.block:
+                holds.insert(0, f"0 to {self.ready.block - 1}")
+            text += (", stream held in blocks " + (", ".join(holds) or "none")
+                     + f", throttle pinned down in {pinned} block cycles")
+            open_drops = sum(event.may_drop for event in self.events)
+            may_lose = sum(len(event.slots) for event in self.sent() if event.may_lose)
+            if open_drops or may_lose:
+                text += (f", {open_drops} events may be dropped and {may_lose} records may be "
+                         "lost, as the stream timing decides")
+            return text
         text += (f", drops follow the occupancy rule for the {self.held_stream} accepts made "
                  "while the stream was held and the others are taken as not dropped")
         return text
+
+
+@dataclass
+class Held:
+    """A kept event in the derandomizer: accept cycle, crossings counted at the earliest and at
+    the latest releases, and the first cycle it is no longer held in each."""
+    accept: int
+    size: tuple
+    release: tuple
+
+
+class Schedule:
+    """The tready schedule of a scheduled sink. While the stream is free an event leaves at
+    some cycle no earlier than one beat a cycle allows, and no later than the next block by
+    which the case expects the stream drained."""
+
+    def __init__(self, ready, timeline):
+        if ready.pattern != "always" or ready.beats:
+            raise StimulusError("a scheduled sink is ready in every cycle it is not held")
+        if len(timeline.resets) > 1:
+            raise StimulusError("a scheduled sink takes no reset after the first")
+        self.ready = ready
+        self.timeline = timeline
+        starts = timeline.block_start
+
+        def at(block):
+            return starts[block] if block < len(starts) else timeline.cycles
+
+        self.free_from = at(ready.block)
+        self.holds = [(at(first), at(last)) for first, last in ready.holds]
+        self.drained = [at(block) for block in ready.drained]
+        self.loose = set(timeline.loose)
+        self.sink = 0
+
+    def free(self, cycle):
+        return cycle >= self.free_from and not any(first <= cycle < last
+                                                   for first, last in self.holds)
+
+    def next_drained(self, cycle):
+        later = [first for first in self.drained if first > cycle]
+        return later[0] if later else self.timeline.cycles + 1
+
+    def place(self, accept, size, error, window, beats=None, counted=True):
+        """The earliest and latest releases of a kept event, or of one that may be dropped
+        (not counted), which is taken as absent at the earliest."""
+        later = [first for first in self.drained if first > accept]
+        latest = later[0] + 1 if later else self.timeline.cycles + 2
+        if not counted:
+            return Held(accept, (0, size), (accept + 1, latest))
+
+        # a blocking access lasts longer in the testbench than here, so the events still
+        # going out when one starts are taken as leaving there at the earliest
+        if beats is None:
+            beats = 1 if error else 1 + RECORD_FIXED_BEATS * window
+        cycle = max(self.sink, accept + 1)
+        end = self.timeline.cycles
+        while cycle < end:
+            if self.free(cycle):
+                if cycle in self.loose:
+                    beats = 0
+                    self.sink = cycle
+                    break
+                beats -= 1
+                if beats == 0:
+                    self.sink = cycle + 1
+                    break
+            cycle += 1
+        earliest = cycle + 1 if cycle < end else end + 1
+        if earliest > latest:
+            raise StimulusError(f"the event accepted at cycle {accept} cannot be sent by the "
+                                f"drained block at cycle {later[0]}")
+        return Held(accept, (size, size), (earliest, latest))
+
+    def check_drained(self, readout):
+        """Events sent by each drained block, fewest and most."""
+        self.expected = []
+        sent = readout.sent()
+        for block, first in zip(self.ready.drained, self.drained):
+            before = [event for event in sent if event.cycle < first]
+            self.expected.append((block, sum(not event.may_drop for event in before),
+                                  len(before)))
+
+    def lines(self, readout):
+        lines = [f"hold {first} {last}" for first, last in self.ready.holds]
+        for block, fewest, most in self.expected:
+            lines.append(f"drained {block} {fewest}" + (f" {most}" if most != fewest else ""))
+        return lines
+
+
+def expect_read(access, value):
+    if access.data is None:
+        access.data = value
+    elif access.data != value:
+        raise ModelError(f"read at cycle {access.access}: the case expects {access.data:x}, "
+                            f"the model gives {value:x}")
+
+
+def lost_beats(offset, count):
+    """A record whose rows were overwritten before they were copied: the lost flag, n 0, and
+    statuses and bitmap 0."""
+    header = (RECORD_MARK << 56 | offset << 54 | 1 << LOST_BIT | (count & 0xFFFF) << 24)
+    return [header] + [0] * (RECORD_FIXED_BEATS - 1)
 
 
 def record_beats(crossing, offset, count):
@@ -299,7 +609,8 @@ def record_beats(crossing, offset, count):
     bitmap = 0
     for tower in np.flatnonzero(nonzero):
         bitmap |= 1 << int(tower)
-    beats += [bitmap >> (64 * word) & BEAT_MASK for word in range(-(-len(codes) // 64))]
+    # the reduced build keeps all four bitmap beats, with the bits of missing towers 0
+    beats += [bitmap >> (64 * word) & BEAT_MASK for word in range(BITMAP_BEATS)]
     values = codes[nonzero]
     for first in range(0, len(values), CODES_PER_BEAT):
         word = 0
@@ -388,10 +699,22 @@ class ReadoutModel(Model):
         if library is not None:
             library.apply(self.timeline, stimulus)
         self.readout = readout
+        self.library = library
         self.control.readout = readout
         readout.bind(self.control, self.timeline)
 
     def run(self):
+        if self.readout.schedule is not None and self.readout.beats is None:
+            self.readout.beats = self.event_beats()
         super().run()
         self.readout.finish(self.crossings)
         return self
+
+    def event_beats(self):
+        """Beats of the event of every accept, from a run on a copy of the stimulus that
+        drops nothing. The window contents do not depend on the drops."""
+        trial = Readout()
+        trial.trial = True
+        model = ReadoutModel(copy.deepcopy(self.stimulus), trial, self.library)
+        model.run()
+        return {event.cycle: len(event.beats) for event in trial.events}

@@ -3,7 +3,8 @@ import numpy as np
 from ilmodel import geometry as geo
 from ilmodel import regs, traffic
 from ilmodel.gen_readout import ACCEPT, ReadoutCase, readout_value
-from ilmodel.readout import RO_DROP_COUNT, Library, Ready, record_beats
+from ilmodel.readout import (RO_DROP_COUNT, RO_OCCUPANCY, RO_THROTTLE_COUNT, Library, Ready,
+                             lost_beats, record_beats)
 from ilmodel.stim import StimulusError
 
 
@@ -101,3 +102,94 @@ def check_library_frames_match_literal_frames():
     first, second = sent(by_library), sent(literal)
     assert [event.beats for event in first] == [event.beats for event in second]
     assert first[0].beats[1] >> 24 & 0xFFFF == 4
+
+
+def held_case(ready):
+    raw = traffic.empty()
+    case = readout_case(6, 3, ready)
+    case.slot(raw, fc=1)
+    for number in range(1, 80):
+        case.slot(raw, fc=ACCEPT if number >= 10 and number % 3 == 1 else 0)
+    return case, raw
+
+
+def check_throttle_while_held():
+    case, raw = held_case(Ready("always", 0, 0, scheduled=True, holds=((0, 101),)))
+    for _ in range(12):
+        case.slot(raw)
+    slot = case.slot(raw)
+    case.apb_write(slot, 2, regs.CTRL, regs.CTRL_RESTART, err=0)
+    for _ in range(8):
+        case.idle_slot()
+    occupancy = case.stim.read(RO_OCCUPANCY)
+    count = case.stim.read(RO_THROTTLE_COUNT)
+    case.idle_slot()
+    case.idle_slot()
+    case.stim.idle(3000)
+    case.readout.ready.drained = (len(case.stim.blocks()),)
+    case.idle_slot()
+    case.stim.end(24)
+    readout = case.run().readout
+    # accepts in slots 10, 13, ... reach 48 crossings with the 16th, in slot 55
+    assert occupancy.data == 63 and [event.number for event in readout.events
+                                     if event.dropped] == list(range(21, 24))
+    slots = [slot.cycle for slot in readout.control.slots]
+    assert readout.pinned(slots[55] + 1) == 0 and readout.pinned(slots[55] + 2) == 1
+    assert count.data == sum(readout.pinned(cycle) for cycle in slots) == len(slots) - 56
+    assert "hold 0 101" in readout.lines()
+
+
+def check_drop_after_release():
+    case, raw = held_case(Ready("always", 79, 0, scheduled=True))
+    case.close(raw)
+    events = case.run().readout.events
+    # the accept in the release slot sees the derandomizer full, and one three slots after
+    # the release could see it 22 beats emptier
+    assert [event.number for event in events if event.dropped] == [21, 22, 23]
+    case, raw = held_case(Ready("always", 76, 0, scheduled=True))
+    case.close(raw)
+    try:
+        case.run()
+    except StimulusError:
+        return
+    raise AssertionError("a drop that depends on the stream timing was decided")
+
+
+def check_lost_record():
+    beats = lost_beats(2, 0x1_2345)
+    assert beats == [0xCB << 56 | 2 << 54 | 1 << 53 | 0x2345 << 24] + [0] * 6
+
+
+def check_lossy_accepts():
+    raw = traffic.empty()
+    case = readout_case(6, 3, Ready("always", 0, 0, scheduled=True, lossy=True))
+    case.slot(raw, fc=1)
+    for number in range(1, 60):
+        case.slot(raw, fc=ACCEPT if number in (10, 20, 21, 22, 40) else 0)
+    case.readout.ready.drained = (35,)
+    case.close(raw)
+    events = case.run().readout.events
+    assert [event.may_lose for event in events] == [False, True, True, True, False]
+    assert not any(event.dropped or event.may_drop for event in events)
+
+
+def check_reduced_record_layout():
+    geo.use(geo.REDUCED)
+    try:
+        raw = traffic.empty()
+        raw[geo.HALO + 1, geo.HALO + 1] = 0x0105
+        status = np.zeros(geo.LINKS, dtype=np.int64)
+        status[8] = 2
+
+        class Crossing:
+            pass
+
+        crossing = Crossing()
+        crossing.raw, crossing.status, crossing.bcid = raw, status, 7
+        beats = record_beats(crossing, 0, 3)
+    finally:
+        geo.use(geo.FULL)
+    # every beat stays in place: four bitmap beats, core tower t = CORE * row + column
+    assert len(beats) == 8 and beats[0] & 0x1FF == 1
+    assert beats[1] == 2 << 24 and beats[2] == 0
+    assert beats[3:7] == [1 << 3, 0, 0, 0] and beats[7] == 0x0105

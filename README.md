@@ -185,24 +185,36 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   the RAM clock gate with an ungated stand-in.
 - The other proofs are mostly bounded (depths in `doc/verification.rst`), and
   the CRC is left out of the alignment proof. No proof covers il_mon.
-- At the top level, readout drops are predicted only for accepts made while
-  the stream is held from the start, `RO_OCCUPANCY` and `RO_THROTTLE_COUNT`
-  are never read (their values depend on the stream timing), and `throttle`
-  never rose in either acceptance run; throttle is exercised in
-  `readout_resync` and in `tb_ro_buf`.
-- The readout records of injected crossings are not compared at the top level
-  (`monitor_inject` checks the object frames only).
-- The monitoring rows of the requests that meet are tested in `tb_mon` only;
-  a counter stopping at 0xFFFFFFFF is tested only for `LINK_CRC_COUNT[0]`.
+- `throttle`, `RO_OCCUPANCY`, `RO_THROTTLE_COUNT` and drops after a mid-run
+  release are checked at the top level (`readout_throttle`,
+  `readout_midrun`) only where the model pins them down, with the stream held
+  or drained by a named block. Those tests assume that the stream drains
+  within the idle time the generator leaves, which the specification does not
+  require, and the testbench fails them if it has not. `throttle` still never
+  rises in the two acceptance runs.
+- The specification does not say which records of accepts less than three
+  slots apart are lost. `readout_lost` reaches the lost-record path but
+  accepts each such record intact or lost, and each event whose drop depends
+  on the stream timing present or absent (with seed 1, 21 of 120 such records
+  were lost and 8 of 19 such events dropped).
+- A monitoring meet is checked at the top level by sweeping the write across
+  the window of its change (`monitor_meet`, `monitor_meet_spy`), because the
+  specification gives each change as a window of cycles and accesses take up
+  to seven wait states. Each read accepts the value of either order, so a
+  wrong winner on a single bit cannot be seen. The `INJECT_CTRL` and
+  `IRQ_STATUS` meets are tested in `tb_mon` only.
+- A counter stopping at 0xFFFFFFFF is tested only for `LINK_CRC_COUNT[0]` in
+  `tb_mon`. Every counter clears on read and the specification has no preset,
+  and the fastest counter needs about 67 million crossings to saturate.
+- The reset values of the throttle marks (48 and 32) lie above the reduced
+  build's 16-crossing derandomizer, so `throttle` never rises there at reset
+  values. The specification does not scale them with `DERAND_EVENTS`.
 - Gap-free sending inside a readout event rests on a 12-beat output queue
   margin in il_ro_buf_zs, not on construction. The specification does not
   require it.
 - The RAM wrappers' assertions are not disabled during reset, so a RAM enable
   driven by a flip-flop not yet reset could fire them in the first cycle;
   il_mon gates its spy write with reset for this reason.
-- The reduced build's top-level tests carry little e/γ traffic (63 candidate
-  regions in 2,001 physics crossings) and do not exercise readout or
-  monitoring.
 - `make ci` took 32 minutes (1,926 s, `.ci/run` on a fresh clone with an
   empty `HOME` on this 8-core machine), against its aim of half an hour;
   `make formal` takes 749 s of it.
