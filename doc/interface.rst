@@ -1356,3 +1356,49 @@ Errors and their outcomes
      - ``pslverr``, write ignored, read data 0
    * - self-check mismatch
      - sticky ``SELFCHECK_STATUS`` bit, counter, ``IRQ_STATUS.SELFCHECK``
+
+Power
+-----
+
+Power at 5% non-quiet towers must be at most 40% of the power at full
+occupancy (``make power``). The chip reaches this by holding still every
+register and RAM that has nothing new to store. None of the rules below can be
+seen at the ports, and each is kept by the unit named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Rule
+   * - link receivers (``il_lnk_rx``)
+     - Each half of an input word loads only when it or the stored half is
+       nonzero. A masked link that stays down loads no word. Tower data is
+       stored only when nonzero and is read behind a per-tower nonzero flag,
+       and the flags of a buffer load together only when one of them changes.
+   * - masked and bad links (``il_twr_cal``)
+     - Their towers are forced quiet and zero, so no later stage sees activity
+       from them.
+   * - e/γ window (``il_eg_find``)
+     - The class codes of a column load only when the column's quiet flag is
+       clear. A plane evaluates and loads its template results only for
+       slots whose columns are not all quiet, and only while the plane is
+       enabled or self-check mode is on, so a disabled plane holds still.
+   * - jet windows (``il_jet_find``)
+     - Every super-tower and window position carries a live flag that loads
+       with its column from the zero-energy flags. Its sum and saturation
+       registers load only when the flag is set, and a clear flag reads as
+       zero.
+   * - energy sums (``il_esum``)
+     - The cos and sin factors multiply the 16 core column sums of a
+       crossing, never single towers. A tower below ``SUM_THRESHOLD`` or in
+       a zero-energy column adds nothing.
+   * - sort, format, readout and monitoring
+     - Pipeline registers load only with a valid beat, lists only when
+       written, counters only on their event or clearing write, and
+       configuration banks and the shadow only on a write or a commit.
+   * - RAMs
+     - Every RAM wrapper gates its array clock, so a macro is clocked only in
+       a cycle with a read or a write.
+   * - other registers
+     - ``make synth`` inserts a clock gate for every group of at least eight
+       flip-flops that share one load enable.
