@@ -10,6 +10,7 @@ block=${1:-${BLOCK:-reduced}}
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 export FLOW_HOME=$flow_home
 flow_timeout=${PNR_TIMEOUT:-21600}
+stage=${PNR_STAGE:-finish}
 cores=$(nproc)
 max_cores=${PNR_CORES:-4}
 [ "$cores" -gt "$max_cores" ] && cores=$max_cores
@@ -18,6 +19,12 @@ fail() {
   echo "pnr: error: $*" >&2
   exit 1
 }
+
+case "$stage" in
+  finish | synth) target=$stage ;;
+  canonicalize) target=do-yosys-canonicalize ;;
+  *) fail "PNR_STAGE must be finish, synth or canonicalize, not $stage" ;;
+esac
 
 for tool in make openroad yosys python3 timeout rsync; do
   command -v "$tool" >/dev/null 2>&1 || fail "$tool not found"
@@ -46,7 +53,9 @@ fi
 
 # The flow runs on a copy of the sources and of syn/, so that edits made
 # while it runs do not reach a later stage.
-work=$PWD/build/pnr/$block
+work=${PNR_WORK:-build/pnr/$block}
+[[ "$work" == build/* && "$work" != *..* ]] || fail "PNR_WORK must be a folder under build/, not $work"
+work=$PWD/$work
 rm -rf "$work"
 mkdir -p "$work/src"
 for file in $sources; do
@@ -66,12 +75,22 @@ flow=(make -f "$flow_home/Makefile" "DESIGN_CONFIG=$work/syn/config.mk" "WORK_HO
 echo "pnr: $block (top $top ${top_params:+with $top_params}), $cores cores, log in $work/flow.log"
 start=$(date +%s)
 status=0
-(cd "$work" && timeout "$flow_timeout" "${flow[@]}" finish) >"$work/flow.log" 2>&1 || status=$?
+(cd "$work" && timeout "$flow_timeout" "${flow[@]}" "$target") >"$work/flow.log" 2>&1 || status=$?
 elapsed=$(($(date +%s) - start))
 if [ "$status" -ne 0 ]; then
   tail -n 30 "$work/flow.log"
   [ "$status" -eq 124 ] && fail "flow ran past ${flow_timeout} s"
   fail "flow failed after ${elapsed} s, see $work/flow.log"
+fi
+
+# synthesis only, for the array mapping, with no layout check or report
+if [ "$stage" != finish ]; then
+  memories=$(find "$work/objects" -name memories.txt | head -n 1)
+  [ -n "$memories" ] || fail "no memories.txt under $work/objects"
+  echo "pnr: $stage of $block took ${elapsed} s, arrays in $memories"
+  awk '{count[$NF]++} END {for (result in count) print "pnr: " count[result] " " result}' "$memories"
+  grep -q ' over_limit$' "$memories" && fail "an array above the limit was left in flip-flops"
+  exit 0
 fi
 
 (cd "$work" && "${flow[@]}" run RUN_SCRIPT="$work/syn/pnr_check.tcl") >"$work/check.log" 2>&1 ||

@@ -101,27 +101,28 @@ make pnr           # layout of the reduced build with the OpenROAD flow
 | RTL coverage, all tests | 90% of lines and branches | 97.7% of lines (2,168 of 2,218), 98.1% of branches (899 of 916); 30 of 31 cover points hit | `make coverage` |
 | mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 24 killed, 5 proved equivalent by eqy, 1 waived | `make mutants` |
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 34.7% (12.129 mW over 34.999 mW) on the netlist without il_ro_buf and il_mon; `make power` not yet run as one target on the whole design | the steps of `make power` |
-| full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 731,965 cells, 215,544 µm² with 45 SRAM macros, worst setup slack +520.1 ps (il_mon), no negative slack; 4,706 clock gates with 139,491 of 143,787 flip-flops behind one; the run reports a failure because two il_mon arrays stay in flip-flops | `make synth` |
+| full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 687,782 cells, 207,639 µm² with 49 SRAM macros, worst setup slack +605.8 ps (il_out_fmt), no negative slack; 4,827 clock gates with 124,529 of 125,245 flip-flops behind one; every array above 4,096 bits in a macro | `make synth` |
 
 Per unit, from the same `make synth` run (flip-flops include the
 configuration banks in il_ctl and the link buffers in il_lnk_rx):
 
 | Unit | Cells | Area (µm²) | Flip-flops | Clock gates | Worst slack (ps) |
 |---|---|---|---|---|---|
-| il_lnk_rx | 80,085 | 17,991 | 34,729 | 1,913 | +1,617.5 |
-| il_twr_cal | 208,124 | 25,583 | 14,058 | 365 | +1,340.1 |
-| il_eg_find | 34,934 | 5,048 | 5,579 | 265 | +1,810.6 |
-| il_jet_find | 19,333 | 2,845 | 2,645 | 159 | +1,625.9 |
-| il_esum | 20,694 | 2,476 | 673 | 15 | +1,290.1 |
-| il_obj_sort | 39,617 | 5,175 | 4,641 | 18 | +1,636.1 |
-| il_out_fmt | 20,851 | 3,587 | 5,239 | 15 | +658.5 |
-| il_ro_buf | 128,078 | 124,031 | 34,196 | 192 | +1,126.8 |
-| il_mon | 170,313 | 26,730 | 37,889 | 1,694 | +520.1 |
-| il_ctl | 9,936 | 2,079 | 4,138 | 70 | +902.8 |
+| il_lnk_rx | 92,469 | 19,069 | 34,729 | 2,129 | +1,396.6 |
+| il_twr_cal | 212,078 | 26,085 | 14,106 | 365 | +1,374.3 |
+| il_eg_find | 35,426 | 5,118 | 5,579 | 265 | +1,810.1 |
+| il_jet_find | 19,712 | 2,875 | 2,645 | 159 | +1,591.5 |
+| il_esum | 18,711 | 2,244 | 673 | 15 | +1,154.7 |
+| il_obj_sort | 39,707 | 5,183 | 4,641 | 18 | +1,632.9 |
+| il_out_fmt | 18,077 | 3,333 | 5,239 | 47 | +605.8 |
+| il_ro_buf | 128,053 | 124,033 | 34,196 | 197 | +1,116.2 |
+| il_mon | 113,741 | 17,633 | 19,299 | 1,554 | +755.7 |
+| il_ctl | 9,808 | 2,067 | 4,138 | 78 | +915.0 |
 
-The il_ro_buf area holds its 45 SRAM macros (pipeline and derandomizer). That
-run read the sources of il_ro_buf and il_mon as they stood before their last
-edits of the day, and it took 43 minutes.
+The il_ro_buf area holds its 45 SRAM macros (pipeline and derandomizer) and
+the il_mon area the four register files of the spy buffer. The run took 29
+minutes of Yosys and 77 s of OpenSTA on the shared machine. The worst path at
+the ports has +1,532.9 ps.
 
 The readout run in `make test` is the same test at 10,000 crossings
 (`top/readout` 271 events and 500 records, `top/readout_full_occupancy` 228
@@ -153,11 +154,11 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   writing the bank of the running epoch. `skipped_word_unused` checks that in
   simulation only, because no proof reads the unit checkers. The power ratio
   has not been measured again since this change.
-- `make synth` of the whole design reports a failure: il_mon's spy buffer
-  (144 by 128 bits, one read and one write port, which the one-port fakeram
-  macros cannot take) and a 256 by 24 constant table stay in flip-flops above
-  the 4,096-bit limit. The figures above come from that run, which read
-  il_ro_buf and il_mon before their last edits.
+- The spy buffer's register files (`fakeregfile_128x64`) have placeholder
+  timing at the typical corner only, and the platform states no behaviour for
+  a read of the row being written in the same cycle or for the polarity of
+  `wmask_in`. The mapping and `syn/sim_models.v` assume the old word and that
+  a set mask bit writes its bit.
 - `make synth` reports a hold slack of −4.4 ps with an ideal clock before hold
   repair. Hold is checked again after layout.
 - Layout: no routed `make pnr` figure exists. The second run of the reduced
@@ -167,11 +168,19 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   worst setup slack at the slow corner after repair was +4.59 ps. Its detailed
   routing was then killed for lack of memory (21.6 GB peak, with other jobs
   on the machine) after 43 minutes. The first run had stopped in global
-  routing with congestion.
-- The gate-level check (the synthesized netlist leaving reset from X in Icarus
-  with every control output known, and passing one top-level test) has not
-  been run. The power replays start from X and match the RTL only within
-  their 1,800-cycle window.
+  routing with congestion. The flow's synthesis of the current reduced build
+  passes and maps the spy buffer to four register files
+  (`PNR_STAGE=synth make pnr`, 674 s), but its layout has not been run.
+- `make gate` has not been run on a current whole-design netlist. On the
+  older netlist without il_ro_buf and il_mon (`GATE_STALE_OK=1`) it fails.
+  Both replays of `smoke` from X, with the test's 8-cycle reset and with the
+  reset cut to one cycle, keep every control output known in all 531 cycles
+  after reset, but `obj_data` is X in 5 cycles of the first object frame
+  while `obj_valid` is high. The netlist matches the RTL when every
+  flip-flop starts at 0 or at 1, so the X comes from the unknown initial
+  state. Whether it is pessimism of the X simulation or a real dependence on
+  the power-up state (one path leads to `carry_sum` in il_eg_find) is not
+  settled.
 - `make coverage` fails: lines and branches are above 90% in every unit, but
   the cover point `record_lost` is never hit, because no test sends accepts
   close enough together for a pipeline row to be overwritten before it is
