@@ -11,10 +11,10 @@ SEED ?= 1
 TESTS ?=
 RUN_TESTS := $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --seed $(SEED)
 
-.PHONY: help lint elab test readout-full formal mutants mutants-ci synth power pnr coverage ci clean
+.PHONY: help lint elab test readout-full formal mutants mutants-ci synth power gate pnr coverage ci clean
 
 help:
-	@echo "targets: lint elab test test-<unit> readout-full formal mutants mutants-ci synth power pnr coverage ci clean"
+	@echo "targets: lint elab test test-<unit> readout-full formal mutants mutants-ci synth power gate pnr coverage ci clean"
 	@echo "options: TESTS=\"<test> ...\" JOBS=<n> SEED=<n>"
 
 lint:
@@ -77,6 +77,13 @@ power:
 	  exit 1; \
 	fi
 	bash syn/power.sh
+
+gate:
+	@if [ ! -f syn/gate.sh ]; then \
+	  echo "error: syn/gate.sh does not exist"; \
+	  exit 1; \
+	fi
+	bash syn/gate.sh
 
 pnr:
 	@if [ ! -f syn/pnr.sh ]; then \

@@ -1,0 +1,3 @@
+-f dv/tb/tb.f
+
+dv/gate/tb_gate_recorder.sv

@@ -1,0 +1,185 @@
+#!/usr/bin/env bash
+# usage: syn/gate.sh, or make gate
+set -euo pipefail
+export TMPDIR=/tmp
+case "${TERM:-dumb}" in
+  dumb | "") export TERM=xterm ;;
+esac
+
+flow_home=${FLOW_HOME:-/opt/orfs/flow}
+export FLOW_HOME=$flow_home
+out=${GATE_OUT:-build/gate}
+syn_out=${GATE_SYN_DIR:-build/syn}
+stale_ok=${GATE_STALE_OK:-0}
+jobs=${GATE_JOBS:-2}
+build_timeout=${GATE_BUILD_TIMEOUT:-3600}
+sim_timeout=${GATE_SIM_TIMEOUT:-7200}
+memory_limit_gb=${GATE_MEMORY_GB:-8}
+test_name=smoke
+
+fail() {
+  echo "gate: error: $*" >&2
+  exit 1
+}
+
+# tools and platform
+for tool in yosys verilator iverilog vvp python3 sha256sum timeout awk ps; do
+  command -v "$tool" >/dev/null 2>&1 || fail "$tool not found"
+done
+nldm=$flow_home/platforms/asap7/lib/NLDM
+[ -d "$nldm" ] || fail "asap7 liberty folder $nldm not found (FLOW_HOME=$flow_home)"
+
+# the netlist of make synth, made again when a file that synthesis read has changed
+current() {
+  [ -s "$syn_out/netlist.v" ] && [ -s "$syn_out/sources.sha256" ] &&
+    sha256sum --quiet --status -c "$syn_out/sources.sha256"
+}
+netlist_state=current
+if current; then
+  echo "gate: using the netlist of the last make synth, its sources are unchanged"
+elif [ "$stale_ok" = 1 ]; then
+  [ -s "$syn_out/netlist.v" ] || fail "$syn_out/netlist.v not found"
+  netlist_state=stale
+  echo "gate: warning: the sources of $syn_out/netlist.v changed or are not recorded," \
+    "it is simulated as it is (GATE_STALE_OK=1)"
+elif [ "$syn_out" = build/syn ]; then
+  echo "gate: the netlist is missing or its sources changed, running make synth"
+  # a synthesis failure on timing or arrays still leaves a netlist that can be simulated
+  bash syn/synth.sh || echo "gate: make synth failed, see $syn_out/results.txt"
+  current || fail "make synth wrote no current netlist"
+else
+  fail "the netlist in $syn_out is missing or stale, and make synth writes build/syn only"
+fi
+std_libs=()
+for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+  SIMPLE_RVT_SS_nldm_211120; do
+  lib=$syn_out/lib/asap7sc7p5t_$name.lib
+  [ -s "$lib" ] || fail "$lib not found, it is unpacked by make synth"
+  std_libs+=("$lib")
+done
+std_libs+=("$nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
+
+rm -rf "$out"
+mkdir -p "$out"
+start=$(date +%s)
+
+# runs a command under the time-out and stops it when its resident memory passes the limit
+limited() {
+  local log=$1 seconds=$2
+  shift 2
+  timeout "$seconds" "$@" >"$log" 2>&1 &
+  local pid=$! rss children
+  while kill -0 "$pid" 2>/dev/null; do
+    children=$(ps -o pid= --ppid "$pid" | tr -s ' \n' ',' | sed 's/^,//; s/,$//') || true
+    rss=$(ps -o rss= -p "$pid${children:+,$children}" | awk '{sum += $1} END {print sum + 0}') || true
+    rss=${rss:-0}
+    if [ "$rss" -gt $((memory_limit_gb * 1024 * 1024)) ]; then
+      echo "gate: stopped at $((rss / 1024)) MB resident, above GATE_MEMORY_GB=$memory_limit_gb" >>"$log"
+      kill "$pid" 2>/dev/null || true
+      wait "$pid" || true
+      return 1
+    fi
+    sleep 5
+  done
+  wait "$pid"
+}
+
+# cell models from the Liberty functions
+read_libs=""
+for lib in "${std_libs[@]}"; do
+  read_libs+="read_liberty -ignore_miss_func $lib; "
+done
+yosys -q -l "$out/cells.log" -p "$read_libs write_verilog -noattr $out/cells.v" >/dev/null 2>&1 ||
+  fail "cell models not written, see $out/cells.log"
+
+# RTL run of the test, checked against the model, which records the ports every cycle
+echo "gate: building the RTL testbench with the port recorder"
+timeout "$build_timeout" verilator --binary --timing --assert --x-assign unique --x-initial unique \
+  --timescale 1ns/1ps -Wno-fatal --output-split 4000 --output-split-cfuncs 400 -CFLAGS -O1 \
+  -f dv/gate/record.f --top-module tb_l1calo --build-jobs "$jobs" -Mdir "$out/record" \
+  >"$out/record.log" 2>&1 || fail "RTL testbench build failed or timed out, see $out/record.log"
+mkdir -p "$out/rtl"
+bash dv/tb/gen.sh "$test_name" "$out/rtl/case" >"$out/rtl/gen.log" 2>&1 ||
+  fail "generator failed, see $out/rtl/gen.log"
+timeout "$sim_timeout" "$out/record/Vtb_l1calo" +verilator+rand+reset+2 +verilator+seed+1 \
+  +test="$test_name" +casedir="$(pwd)/$out/rtl/case" +vectors="$out/rtl/vectors.txt" \
+  >"$out/rtl/run.log" 2>&1 || fail "RTL run of $test_name failed or timed out, see $out/rtl/run.log"
+if ! grep -q '^TEST PASSED' "$out/rtl/run.log" || grep -q 'TEST FAILED' "$out/rtl/run.log"; then
+  fail "RTL run of $test_name differs from the model, see $out/rtl/run.log"
+fi
+
+# the same vectors with the first reset cut to its last cycle
+mkdir -p "$out/smoke" "$out/reset1"
+cp "$out/rtl/vectors.txt" "$out/smoke/vectors.txt"
+awk 'state == 0 && $1 == "1" { held = $0; state = 1; next }
+     state == 1 && $1 == "1" { held = $0; next }
+     state == 1 { print held; state = 2 }
+     { print }' "$out/rtl/vectors.txt" >"$out/reset1/vectors.txt"
+recorded=$(awk '$1 == "1" { n++ } END { print n + 0 }' "$out/smoke/vectors.txt")
+shortened=$(awk '$1 == "1" { n++ } END { print n + 0 }' "$out/reset1/vectors.txt")
+[ "$recorded" -ge 1 ] && [ "$shortened" -eq 1 ] ||
+  fail "the vectors hold $recorded reset cycles, the shortened ones $shortened instead of 1"
+
+# the netlist, started from X, replays the inputs and checks its outputs after reset
+echo "gate: building the netlist replay"
+limited "$out/replay_build.log" "$build_timeout" iverilog -g2012 -o "$out/replay.vvp" \
+  -s tb_gate_replay rtl/il_pkg.sv dv/gate/tb_gate_replay.sv "$syn_out/netlist.v" "$out/cells.v" \
+  syn/sim_models.v || fail "netlist replay build failed or timed out, see $out/replay_build.log"
+runs=(smoke reset1)
+echo "gate: replaying $test_name on the netlist with $recorded reset cycles and with 1"
+pids=()
+for name in "${runs[@]}"; do
+  limited "$out/$name/replay.log" "$sim_timeout" vvp -n "$out/replay.vvp" \
+    +vectors="$out/$name/vectors.txt" &
+  pids+=($!)
+done
+status=0
+for index in "${!runs[@]}"; do
+  wait "${pids[$index]}" || {
+    echo "gate: netlist replay ${runs[$index]} failed, ran out of time or memory," \
+      "see $out/${runs[$index]}/replay.log" >&2
+    status=1
+  }
+done
+run_time=$(($(date +%s) - start))
+
+# summary
+{
+  echo "gate-level check of il_l1calo, test $test_name, netlist $syn_out/netlist.v ($netlist_state)"
+  echo "run time: $run_time s"
+  echo
+  printf '%-8s  %12s  %8s  %12s  %15s  %9s  %9s  %10s\n' run reset_cycles vectors \
+    compared_out compared_reset control_x data_x mismatches
+} >"$out/results.txt"
+total=0
+for name in "${runs[@]}"; do
+  log=$out/$name/replay.log
+  counts=$(sed -n 's/^gate replay: \([0-9]*\) cycles compared after reset, \([0-9]*\) in reset$/\1 \2/p' "$log")
+  unknown=$(sed -n 's/^gate replay: control outputs unknown in \([0-9]*\) cycles, data unknown under valid in \([0-9]*\), outputs differ in \([0-9]*\)$/\1 \2 \3/p' "$log")
+  vectors=$(sed -n 's/^gate replay: \([0-9]*\) vectors, reset ends at cycle [0-9]*$/\1/p' "$log")
+  if [ -z "$counts" ] || [ -z "$unknown" ] || [ -z "$vectors" ]; then
+    echo "gate: error: $log lacks a summary line" >&2
+    status=1
+    continue
+  fi
+  read -r compared in_reset <<<"$counts"
+  read -r control_x data_x mismatches <<<"$unknown"
+  resets=$([ "$name" = smoke ] && echo "$recorded" || echo 1)
+  printf '%-8s  %12s  %8s  %12s  %15s  %9s  %9s  %10s\n' "$name" "$resets" "$vectors" \
+    "$compared" "$in_reset" "$control_x" "$data_x" "$mismatches" >>"$out/results.txt"
+  if ! grep -q '^TEST PASSED' "$log" || grep -q 'TEST FAILED' "$log"; then
+    echo "gate: error: netlist replay $name failed ($control_x cycles with an unknown control" \
+      "output, $data_x with unknown data under valid, $mismatches differing from the RTL)," \
+      "see $log" >&2
+    status=1
+  fi
+  total=$((total + compared))
+done
+{
+  echo
+  [ "$netlist_state" = stale ] && echo "note: the netlist was made from sources that have changed since"
+  if [ "$status" = 0 ]; then echo "result: pass"; else echo "result: fail"; fi
+} >>"$out/results.txt"
+cat "$out/results.txt"
+[ "$status" = 0 ] || exit 1
+echo "gate: pass, outputs compared with the RTL in $total cycles after reset"
