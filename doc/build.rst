@@ -77,6 +77,10 @@ Targets
        and on the netlist of ``make synth``, then OpenSTA power from the
        netlist activity (``syn/README.rst``)
      - ``build/power``
+   * - ``make gate``
+     - ``syn/gate.sh``: the smoke test recorded on the RTL and replayed on the
+       netlist of ``make synth`` in Icarus from X (``syn/README.rst``)
+     - ``build/gate``
    * - ``make coverage``
      - the tests again, built with line, branch and cover-point coverage,
        then ``scripts/coverage.py``

@@ -83,6 +83,7 @@ make readout-full  # the two readout acceptance tests at 100,000 crossings
 make coverage      # line, branch and cover-point coverage of the RTL
 make synth         # full-size synthesis and timing on ASAP7
 make power         # gate-level activity at 5% and full occupancy, OpenSTA power
+make gate          # the netlist from X in Icarus, replaying the smoke test against the RTL
 make pnr           # layout of the reduced build with the OpenROAD flow
 ```
 
