@@ -45,17 +45,20 @@ mutants:
 	$(PYTHON) scripts/mutants.py --outdir build/mutants
 
 # mutants of the units whose own testbench passed in the last make test
+MUTANT_OPTIONS ?=
+
 mutants-ci:
 	@if [ -f scripts/mutants.py ]; then \
-	  if [ ! -f build/test/passed_units.txt ]; then \
-	    echo "error: build/test/passed_units.txt is missing, run make test first"; \
+	  passed=$${TEST_OUT:-build/test}/passed_units.txt; \
+	  if [ ! -f $$passed ]; then \
+	    echo "error: $$passed is missing, run make test first"; \
 	    exit 1; \
 	  fi; \
-	  units=$$(cat build/test/passed_units.txt); \
+	  units=$$(cat $$passed); \
 	  if [ -z "$$units" ]; then \
 	    echo "mutants: no unit testbench passed, so no unit is mutated"; \
 	  else \
-	    $(PYTHON) scripts/mutants.py --outdir build/mutants --units $$units; \
+	    $(PYTHON) scripts/mutants.py --outdir build/mutants $(MUTANT_OPTIONS) --units $$units; \
 	  fi; \
 	elif [ -n "$$(ls -A dv/mutants 2>/dev/null)" ]; then \
 	  echo "error: dv/mutants holds a mutant table but scripts/mutants.py does not exist"; \
@@ -93,30 +96,82 @@ pnr:
 	bash syn/pnr.sh
 
 
-# the tests are built again with coverage in build/cov, and a failed test fails the target after the report
+# the tests are built again with coverage in build/cov/test, and a failed test fails the target after the report
 COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt -f dv/coverage/cover.f
+COVERAGE_LIMITS := --build-timeout 3600 --run-timeout 1200
 
 coverage:
 	@status=0; \
-	TEST_OUT=build/cov/test $(RUN_TESTS) --tests "$(TESTS)" --build-timeout 3600 --run-timeout 1200 \
+	TEST_OUT=build/cov/test $(RUN_TESTS) --tests "$(TESTS)" $(COVERAGE_LIMITS) \
 	  --verilator-flags "$(COVERAGE_FLAGS)" || status=1; \
 	$(PYTHON) scripts/coverage.py --tests build/cov/test --out build/coverage || status=1; \
 	exit $$status
 
-# every step runs so that one report shows all of them, the test line comes last
+# ci runs the proofs beside lint, elab and the simulation chain (test, coverage, mutants-ci), and
+# splits the cores between the proofs and the simulations. The cores are those of the machine
+# unless JOBS is given, for example to leave room for other work.
+CORES := $(if $(filter command line environment,$(origin JOBS)),$(JOBS),$(shell nproc 2>/dev/null || echo 1))
+CI_FORMAL_JOBS ?= $(shell n=$(CORES); j=$$(( n / 2 )); echo $$(( j < 1 ? 1 : j )))
+CI_TEST_JOBS ?= $(shell n=$(CORES); j=$$(( n - $(CI_FORMAL_JOBS) )); j=$$(( j > 4 ? 4 : j )); echo $$(( j < 1 ? 1 : j )))
+CI_OUT := build/ci
+
+# $(call ci_phase,name,command) runs a phase into its log and records its result and time
+define ci_phase
+start=$$SECONDS; result=passed; \
+{ unset MAKEFLAGS MFLAGS; $(2); } >$(CI_OUT)/$(1).log 2>&1 </dev/null || result=failed; \
+echo "$$result $$((SECONDS - start))" >$(CI_OUT)/$(1).status; \
+echo "== $(1) $$result in $$((SECONDS - start)) s"; \
+cat $(CI_OUT)/$(1).log
+endef
+
+.PHONY: ci-lint ci-elab ci-formal ci-simulation
+
+ci-lint:
+	@$(call ci_phase,lint,$(MAKE) --no-print-directory lint)
+
+ci-elab:
+	@$(call ci_phase,elab,$(MAKE) --no-print-directory elab)
+
+ci-formal:
+	@$(call ci_phase,formal,$(MAKE) --no-print-directory formal JOBS=$(CI_FORMAL_JOBS))
+
+# the tests run on the coverage build, whose data the coverage report then reads, and the
+# mutants are built the same way so that they find the test build in the compiler cache. The
+# build limit is that of make coverage because instrumented builds are slower, the run limit
+# stays that of make test.
+ci-simulation:
+	@$(call ci_phase,test,TEST_OUT=build/test $(PYTHON) scripts/run_tests.py --jobs $(CI_TEST_JOBS) \
+	  --seed $(SEED) --build-timeout 3600 --verilator-flags "$(COVERAGE_FLAGS)")
+	@$(call ci_phase,coverage,$(PYTHON) scripts/coverage.py --tests build/test --out build/coverage)
+	@if grep -q '^passed' $(CI_OUT)/test.status; then \
+	  $(call ci_phase,mutants-ci,TEST_OUT=build/test $(MAKE) --no-print-directory mutants-ci \
+	    MUTANT_OPTIONS="--jobs $(CI_TEST_JOBS) --verilator-flags='$(COVERAGE_FLAGS)'"); \
+	else \
+	  echo "failed 0" >$(CI_OUT)/mutants-ci.status; \
+	  echo "== mutants-ci not run because the tests failed"; \
+	fi
+
+# every phase runs so that one report shows all of them, a phase without a result has failed,
+# and the test line comes last
+CI_PHASES := lint elab test coverage mutants-ci formal
+
 ci:
-	@failed=""; \
-	$(MAKE) --no-print-directory lint || failed="$$failed lint"; \
-	$(MAKE) --no-print-directory test || failed="$$failed test"; \
-	$(MAKE) --no-print-directory elab || failed="$$failed elab"; \
-	case "$$failed" in \
-	  *test*) echo "mutants-ci: not run because make test failed"; failed="$$failed mutants-ci";; \
-	  *) $(MAKE) --no-print-directory mutants-ci || failed="$$failed mutants-ci";; \
-	esac; \
-	$(MAKE) --no-print-directory formal || failed="$$failed formal"; \
+	@rm -rf $(CI_OUT); mkdir -p $(CI_OUT); \
+	start=$$SECONDS; \
+	echo "ci: $(CORES) cores, $(CI_FORMAL_JOBS) for the proofs and $(CI_TEST_JOBS) for the tests and mutants"; \
+	$(MAKE) --no-print-directory -j4 --output-sync=recurse ci-simulation ci-formal ci-lint ci-elab || true; \
+	failed=""; times=""; \
+	for phase in $(CI_PHASES); do \
+	  read -r result seconds <$(CI_OUT)/$$phase.status 2>/dev/null || { result=failed; seconds=-; }; \
+	  [ "$$result" = passed ] || failed="$$failed $$phase"; \
+	  times="$$times $$phase $$seconds s,"; \
+	done; \
 	echo; \
+	echo "ci phases:$${times%,}; $$((SECONDS - start)) s in all"; \
 	if [ -n "$$failed" ]; then echo "ci failed:$$failed"; else echo "ci passed"; fi; \
 	if [ -f build/formal/summary.txt ]; then tail -n 1 build/formal/summary.txt; fi; \
+	grep '^mutants:' $(CI_OUT)/mutants-ci.log 2>/dev/null | tail -n 1 || true; \
+	if [ -f build/coverage/report.txt ]; then tail -n 1 build/coverage/report.txt; fi; \
 	if [ -f build/test/summary.txt ]; then tail -n 1 build/test/summary.txt; fi; \
 	[ -z "$$failed" ]
 

@@ -86,8 +86,8 @@ Targets
        then ``scripts/coverage.py``
      - ``build/cov/test``, ``build/coverage``
    * - ``make ci``
-     - lint, test, elab, mutants-ci and formal
-     - as above
+     - lint, elab and formal beside test, coverage and mutants-ci
+     - as above, and ``build/ci``
 
 A target whose script, input folder or tool is missing fails with a message
 that names it. ``make formal`` fails when there is no ``.sby`` file. ``make
@@ -319,26 +319,28 @@ and the rules behind them are in ``doc/verification.rst``.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs ``make``, ``g++``, ``python3``, Verilator and Yosys from
-the Debian archive when they are missing, and NumPy from PyPI. slang, the
-``read_slang`` plugin, the ASAP7 platform of OpenROAD-flow-scripts, ``sby``,
-``eqy`` and the solver programs (``yosys-abc``, ``yosys-smtbmc``,
-``yices-smt2``, ``bitwuzla``) are taken from the machine image, and the script
-stops when one of them is missing.
+``.ci/run`` installs ``make``, ``g++``, ``python3``, Verilator (with
+``verilator_coverage``), Yosys and ccache from the Debian archive when they are
+missing, and NumPy from PyPI. slang, the ``read_slang`` plugin, the ASAP7
+platform of OpenROAD-flow-scripts, ``sby``, ``eqy`` and the solver programs
+(``yosys-abc``, ``yosys-smtbmc``, ``yices-smt2``, ``bitwuzla``) are taken from
+the machine image, and the script stops when one of them is missing.
 
-It then runs ``make ci``, which runs lint, test, elab, mutants-ci and formal
-in that order. Every step runs even after a failure. The end of the output
-names the failed steps and repeats the closing lines of ``make formal`` and
-``make test``, the test line last. ``make mutants-ci`` is skipped, and counted
-as failed, when ``make test`` failed.
-
-``make coverage`` is not part of ``make ci``, because CI already exceeds its
-aim of half an hour without it. On the shared build machine with ``JOBS=2``,
-``make coverage`` took 881 s, most of it in the instrumented Verilator
-builds. ``make formal`` took 1,202 s for its 15 tasks with ``JOBS=2``, which
-ran for 2,161 s together. ``.ci/run`` on a fresh clone with an empty
-``HOME`` took 1,926 s (32 minutes) on the 8-core build machine, of which
-``make formal`` took 749 s with ``JOBS=4``.
+It then runs ``make ci``. Lint, elaboration and the proofs run beside the
+simulation chain, which runs the tests, the coverage report and ``make
+mutants-ci`` one after the other. The cores of the machine, or ``JOBS`` when
+given, are split in half between the proofs and the simulation chain, with at
+most four simulation jobs. ``CI_FORMAL_JOBS`` and ``CI_TEST_JOBS`` set the
+split directly. The tests run on the coverage build in ``build/test``, and the
+mutants are built with the same options, so that each mutant finds the files
+it does not change in the compiler cache (``build/ccache``). Unit testbenches
+are built with ``--output-groups 0``, one object file per C++ file. Each phase
+writes its log and result to ``build/ci``, and a phase without a result counts
+as failed. The end of the output gives the time of each phase, names the
+failed phases and repeats the closing lines of the proofs, the mutants, the
+coverage report and the tests, the test line last. ``make mutants-ci`` is
+skipped, and counted as failed, when the tests failed. The measured run time
+is in the README.
 
 Library wrappers
 ----------------

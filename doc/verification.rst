@@ -1179,6 +1179,14 @@ coverage, runs every test, merges the data and checks it against the targets
 below. Only files under ``rtl/`` are measured. The build steps are described
 in ``doc/build.rst``.
 
+``make ci`` does not build the tests twice. Its test phase builds every
+testbench once with the coverage options added to those of ``make test``, runs
+every test on that build with assertions on, the same seed and the same run
+time limit, and the report is then made from the data in ``build/test``. The
+coverage build adds counters and the cover modules of ``dv/coverage``, which
+only observe the design. At commit 6b744bc all 40 tests passed with seed 1 on
+both builds. The mutants of ``make ci`` are built with the same options.
+
 Measures
 ~~~~~~~~
 

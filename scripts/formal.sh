@@ -7,6 +7,8 @@ out=build/formal
 jobs=${JOBS:-2}
 limit=${FORMAL_TIMEOUT:-3600}
 mkdir -p "$out"
+previous=""
+[ -f "$out/results.tsv" ] && previous=$(cat "$out/results.tsv")
 rm -f "$out/summary.txt" "$out/results.tsv"
 
 if [ $# -gt 0 ]; then
@@ -144,6 +146,26 @@ stop_tasks() {
   exit 1
 }
 trap stop_tasks INT TERM
+
+# longest tasks first, by the times of the last run here or else of the last CI run
+slow="ctl_commit bmc 345
+ro_order small 317
+lnk_rx_align any 269
+lnk_rx_align link0 220
+lnk_rx_align link4 220
+lnk_rx_align link8 220
+lnk_rx_align wide4 220
+latency bmc 178
+ro_order bmc 140"
+plan=$(awk -F'\t' -v previous="$previous" -v slow="$slow" '
+  BEGIN {
+    n = split(slow, lines, "\n")
+    for (i = 1; i <= n; i++) { split(lines[i], word, " "); seconds[word[1] " " word[2]] = word[3] }
+    n = split(previous, lines, "\n")
+    for (i = 2; i <= n; i++) { split(lines[i], word, "\t"); if (word[5] + 0 > 0) seconds[word[1] " " word[2]] = word[5] }
+  }
+  { key = $2 " " $3; print (key in seconds ? seconds[key] : 0) "\t" NR "\t" $0 }
+' <<<"$plan" | sort -t$'\t' -k1,1nr -k2,2n | cut -f3-)
 
 echo "formal: $(wc -l <<<"$plan") tasks, $jobs at once, time limit $limit s per task"
 start=$SECONDS

@@ -25,6 +25,9 @@ FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"
 UNITS = ["ctl", "lnk_rx", "twr_cal", "eg_find", "jet_find", "esum", "obj_sort", "out_fmt",
          "ro_buf", "mon"]
 SHARE = 3
+# units by the time of their slowest mutant, build and eqy proof included, slowest first
+SLOW = ["jet_find", "esum", "twr_cal", "eg_find", "lnk_rx", "obj_sort", "mon", "out_fmt", "ro_buf",
+        "ctl"]
 
 # fixed operator list: name, pattern, replacement
 OPERATORS = [
@@ -206,13 +209,19 @@ def prove(row, copy, timeout):
     return True, f"eqy PASS on {count} partitions"
 
 
-def run_one(row, outdir, timeout):
+def run_one(row, outdir, timeout, flags):
     copy = make_copy(row, outdir)
     if copy is None:
         return row, "line gone", ""
     command = [sys.executable, "scripts/run_tests.py", "--tests", row["test"], "--jobs", "1"]
+    if flags:
+        command.append(f"--verilator-flags={flags}")
+    # the copy shares the compiler cache of the repository, so only the mutated code is compiled
+    env = dict(os.environ, TEST_OUT=str(copy / "build" / "test"))
+    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     try:
-        result = subprocess.run(command, cwd=copy, capture_output=True, text=True, timeout=timeout)
+        result = subprocess.run(command, cwd=copy, capture_output=True, text=True, timeout=timeout,
+                                env=env)
     except subprocess.TimeoutExpired:
         return row, "undecided", "wall-clock time-out"
     (copy / "mutant.log").write_text(result.stdout + result.stderr)
@@ -236,19 +245,24 @@ def run_one(row, outdir, timeout):
     return row, "killed", reasons[0]
 
 
-def run(units, outdir, jobs, timeout):
+def run(units, outdir, jobs, timeout, flags):
     rows = [row for row in read_table() if not units or row["unit"] in units]
     if not rows:
         print("mutants: no rows for " + (" ".join(units) if units else "any unit"))
         return 0
     outdir.mkdir(parents=True, exist_ok=True)
     results = []
+    # slowest units first
+    order = sorted(rows, key=lambda row: SLOW.index(row["unit"]) if row["unit"] in SLOW else len(SLOW))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, outcome, reason in pool.map(lambda row: run_one(row, outdir, timeout), rows):
+        futures = [pool.submit(run_one, row, outdir, timeout, flags) for row in order]
+        for future in concurrent.futures.as_completed(futures):
+            row, outcome, reason = future.result()
             results.append((row, outcome, reason))
             note = f" ({reason})" if reason else ""
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {outcome}{note}",
                   flush=True)
+    results.sort(key=lambda result: rows.index(result[0]))
     bad = 0
     waived = 0
     for row, outcome, _ in results:
@@ -296,6 +310,8 @@ def main():
     parser.add_argument("--outdir", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--verilator-flags", default="",
+                        help="extra Verilator options for the mutant builds, as given to run_tests.py")
     args = parser.parse_args()
     if args.draw is not None:
         unknown = [unit for unit in args.draw if unit not in UNITS]
@@ -305,7 +321,7 @@ def main():
         return 0
     if args.prove:
         return prove_rows(args.prove, ROOT / args.outdir, args.timeout)
-    return run(args.units, ROOT / args.outdir, max(1, args.jobs), args.timeout)
+    return run(args.units, ROOT / args.outdir, max(1, args.jobs), args.timeout, args.verilator_flags)
 
 
 if __name__ == "__main__":

@@ -8,9 +8,11 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import time
+from collections import defaultdict
 from dataclasses import dataclass, field
 from pathlib import Path
 
@@ -43,6 +45,8 @@ VERILATOR_FLAGS = [
 ]
 # set by --verilator-flags, for example the coverage build
 EXTRA_FLAGS = []
+# process groups of the builds and runs in progress
+RUNNING = set()
 
 
 @dataclass
@@ -54,6 +58,8 @@ class Bench:
     build_dir: Path
     error: str = ""
     generator_options: list = field(default_factory=list)
+    verilator_options: list = field(default_factory=list)
+    seconds: float = 0.0
 
 
 @dataclass
@@ -83,8 +89,10 @@ def discover():
         variant = command_file.stem[2:]
         if variant and not variant.startswith("_"):
             continue
+        # one object file per C++ file, so that a mutant build finds every file it did not change
+        # in the compiler cache
         bench = Bench(f"tb_{name}{variant}", f"tb_{name}", command_file, command_file.parent / "gen.sh",
-                      OUT / "bin" / f"tb_{name}{variant}")
+                      OUT / "bin" / f"tb_{name}{variant}", verilator_options=["--output-groups", "0"])
         plan.benches[bench.name] = bench
         plan.tests.append(Test(f"unit/{name}{variant}", bench, [], OUT / "unit" / f"{name}{variant}"))
 
@@ -113,6 +121,14 @@ def discover():
                 plan.tests.append(Test(f"{prefix}/{name}", bench, [f"+test={name}"],
                                        OUT / prefix / name))
     return plan
+
+
+def shown(path):
+    """A path relative to the repository when it lies inside, else absolute."""
+    try:
+        return path.relative_to(ROOT)
+    except ValueError:
+        return path
 
 
 def read_known_failures():
@@ -149,13 +165,39 @@ def run_logged(command, log, cwd, timeout, env=None):
     with open(log, "w") as handle:
         process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, env=env, start_new_session=True)
+        RUNNING.add(process.pid)
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, 9)
             process.wait()
             code = None
+        finally:
+            RUNNING.discard(process.pid)
     return code, time.monotonic() - start
+
+
+def stop(number, _frame):
+    # builds and runs have sessions of their own, so an interrupt must end them here
+    for pid in list(RUNNING):
+        try:
+            os.killpg(pid, 9)
+        except ProcessLookupError:
+            pass
+    raise SystemExit(f"error: stopped by signal {number}")
+
+
+def compiler_cache():
+    """Environment for the Verilator build, with ccache in front of the compiler when installed."""
+    env = dict(os.environ)
+    if "OBJCACHE" in env or not shutil.which("ccache"):
+        return env
+    # paths are made relative to the repository so that mutant copies share the entries
+    env["OBJCACHE"] = "ccache"
+    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    env.setdefault("CCACHE_BASEDIR", str(ROOT))
+    env.setdefault("CCACHE_NOHASHDIR", "1")
+    return env
 
 
 def build(bench, jobs, timeout):
@@ -172,17 +214,17 @@ def build(bench, jobs, timeout):
     bench.build_dir.mkdir(parents=True, exist_ok=True)
     binary = bench.build_dir / "obj" / f"V{bench.top}"
     binary.unlink(missing_ok=True)
-    command = ["verilator", *VERILATOR_FLAGS, *EXTRA_FLAGS,
+    command = ["verilator", *VERILATOR_FLAGS, *bench.verilator_options, *EXTRA_FLAGS,
                "-f", str(bench.command_file.relative_to(ROOT)),
                "--top-module", bench.top,
                "--Mdir", str(bench.build_dir / "obj"),
                "--build-jobs", str(jobs)]
     log = bench.build_dir / "build.log"
-    code, _ = run_logged(command, log, ROOT, timeout)
+    code, bench.seconds = run_logged(command, log, ROOT, timeout, compiler_cache())
     if code is None:
         bench.error = f"build time-out after {timeout} s"
     elif code != 0 or not binary.is_file():
-        bench.error = f"build failed, see {log.relative_to(ROOT)}"
+        bench.error = f"build failed, see {shown(log)}"
     return bench
 
 
@@ -239,6 +281,20 @@ def run(test, seed, timeout):
     return test
 
 
+def previous_build_times():
+    """Build times of the last run in this folder, top-level benches first when there is none."""
+    times = defaultdict(float)
+    for prefix, bench_name, *_ in TOP_BUILDS:
+        times[bench_name] = 1e6
+    record = OUT / "builds.tsv"
+    if record.is_file():
+        for line in record.read_text().splitlines()[1:]:
+            fields = line.split("\t")
+            if len(fields) >= 2 and re.fullmatch(r"[0-9.]+", fields[1]):
+                times[fields[0]] = float(fields[1])
+    return times
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--tests", default="", help="test ids or names, wildcards allowed")
@@ -250,12 +306,15 @@ def main():
                         help="extra Verilator options and files, read before the command file")
     args = parser.parse_args()
     EXTRA_FLAGS.extend(shlex.split(args.verilator_flags))
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
     if args.seed == 0:
         raise SystemExit("error: seed 0 asks Verilator for a random seed, give a fixed one")
 
     jobs = max(1, min(args.jobs, 4))
     OUT.mkdir(parents=True, exist_ok=True)
-    for stale in ("summary.txt", "passed_units.txt", "results.tsv"):
+    expected = previous_build_times()
+    for stale in ("summary.txt", "passed_units.txt", "results.tsv", "builds.tsv"):
         (OUT / stale).unlink(missing_ok=True)
     known = read_known_failures()
     plan = discover()
@@ -278,10 +337,18 @@ def main():
     print(f"building {len(benches)} testbenches, running {len(tests)} tests, "
           f"{jobs} at once, seed {args.seed}")
 
-    # each testbench is built once, and its tests start as soon as it is ready
+    # each testbench is built once, the longest builds start first, and a ready test goes ahead
+    # of the builds still waiting
+    waiting_builds = sorted(benches.values(), key=lambda bench: -expected[bench.name])
+    waiting_runs = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        pending = {pool.submit(build, bench, jobs, args.build_timeout) for bench in benches.values()}
-        while pending:
+        pending = set()
+        while pending or waiting_builds or waiting_runs:
+            while len(pending) < jobs and (waiting_runs or waiting_builds):
+                if waiting_runs:
+                    pending.add(pool.submit(run, waiting_runs.pop(0), args.seed, args.run_timeout))
+                else:
+                    pending.add(pool.submit(build, waiting_builds.pop(0), jobs, args.build_timeout))
             done, pending = concurrent.futures.wait(
                 pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
@@ -289,9 +356,9 @@ def main():
                 if isinstance(result, Bench):
                     if result.error:
                         print(f"build {result.name}: {result.error}")
-                    for test in tests:
-                        if test.bench is result:
-                            pending.add(pool.submit(run, test, args.seed, args.run_timeout))
+                    else:
+                        print(f"built {result.name} ({result.seconds:.1f} s)", flush=True)
+                    waiting_runs += [test for test in tests if test.bench is result]
                 else:
                     line = f"{result.status} {result.ident} ({result.seconds:.1f} s)"
                     if result.reason:
@@ -310,6 +377,10 @@ def main():
         handle.write("test\tstatus\tseconds\treason\tknown failure\n")
         for test in tests:
             handle.write(f"{test.ident}\t{test.status}\t{test.seconds:.1f}\t{test.reason}\t{test.known}\n")
+    with open(OUT / "builds.tsv", "w") as handle:
+        handle.write("testbench\tseconds\terror\n")
+        for bench in benches.values():
+            handle.write(f"{bench.name}\t{bench.seconds:.1f}\t{bench.error}\n")
     (OUT / "passed_units.txt").write_text(
         "".join(f"{test.ident.split('/', 1)[1]}\n" for test in passed
                 if test.ident.startswith("unit/") and not test.known))
@@ -320,7 +391,7 @@ def main():
     for test in trimmable:
         print(f"passed but listed as known failure, remove it from the list: {test.ident}")
     for test in unexpected:
-        where = "" if test.bench.error else f", logs in {test.run_dir.relative_to(ROOT)}"
+        where = "" if test.bench.error else f", logs in {shown(test.run_dir)}"
         print(f"failure {test.ident}: {test.reason}{where}")
     summary = f"test: {len(passed)} passed, {len(failed)} failed"
     (OUT / "summary.txt").write_text(summary + "\n")

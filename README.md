@@ -69,9 +69,11 @@ port. The specification is `doc/interface.rst`.
 
 ## Building and testing
 
-The test command is `make ci`, which runs lint, the tests, elaboration, the
-mutants of the units whose own tests pass, and the proofs. `.ci/run` installs
-what is missing and calls it. The targets are described in `doc/build.rst`.
+The test command is `make ci`. It runs lint, elaboration and the proofs
+beside the simulation phases, which are the tests, the coverage report made
+from their data, and the mutants of the units whose own tests pass. `.ci/run`
+installs what is missing and calls it. The targets are described in
+`doc/build.rst`.
 
 ```
 make lint          # Verilator -Wall and slang, full and reduced builds
@@ -101,6 +103,7 @@ make pnr           # layout of the reduced build with the OpenROAD flow
 | the six monitoring tests (links, hot towers, self-check, spy buffer, injection, reset) | every frame and register read as the model | 997 of 997 frames exact, 7,470 register accesses as the model, at most 2 wait states | `make test TESTS="top/monitor_*"` |
 | RTL coverage, all tests | 90% of lines and branches | 97.7% of lines (2,168 of 2,218), 98.1% of branches (899 of 916); 30 of 31 cover points hit | `make coverage` |
 | mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 24 killed, 5 proved equivalent by eqy, 1 waived | `make mutants` |
+| CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 2,218 s (37 minutes) on the shared machine at a load average of 7 to 21 from other jobs, not yet measured on an idle machine | `make ci` |
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 34.7% (12.129 mW over 34.999 mW) on the netlist without il_ro_buf and il_mon; `make power` not yet run as one target on the whole design | the steps of `make power` |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 687,782 cells, 207,639 µm² with 49 SRAM macros, worst setup slack +605.8 ps (il_out_fmt), no negative slack; 4,827 clock gates with 124,529 of 125,245 flip-flops behind one; every array above 4,096 bits in a macro | `make synth` |
 
@@ -186,8 +189,8 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   the cover point `record_lost` is never hit, because no test sends accepts
   close enough together for a pipeline row to be overwritten before it is
   copied. The lost-record path of the readout is therefore untested.
-- `make coverage` is not part of `make ci`, because it builds every testbench
-  again (about 15 minutes here) and CI already runs past its half-hour aim.
+- The coverage report is a phase of `make ci`, so CI fails for as long as
+  `make coverage` does.
 - The readout ordering proof (`ro_order`) is bounded at 17 cycles (18 with a
   one-event derandomizer). Within that depth only window-error events and
   drops reach the stream, so events with records are checked only by the
@@ -225,9 +228,17 @@ check that does not yet pass. Tests that fail are listed with their reasons in
 - The RAM wrappers' assertions are not disabled during reset, so a RAM enable
   driven by a flip-flop not yet reset could fire them in the first cycle;
   il_mon gates its spy write with reset for this reason.
-- `make ci` took 32 minutes (1,926 s, `.ci/run` on a fresh clone with an
-  empty `HOME` on this 8-core machine), against its aim of half an hour;
-  `make formal` takes 749 s of it.
+- `make ci` is above its half-hour aim in the only measurement of its
+  parallel form. `.ci/run` on a clone of commit 6b744bc with the present CI
+  scripts, no `build` folder and an empty `HOME` took 2,218 s with 3 proof
+  jobs and 3 simulation jobs, while other
+  jobs kept the 8-core machine at a load average of 7 to 21 (median 12). Each
+  proof task took two to four times as long as in the earlier serial run
+  (1,926 s in all), and the proofs were the longest phase at 2,218 s. The
+  tests took 818 s, the coverage report 2 s and the mutants 860 s after them,
+  lint 258 s and elaboration 188 s. The default split of 4 proof and 4
+  simulation jobs on 8 cores has not been measured, and neither have the
+  tests added after that commit.
 - Verilator is a two-state simulator, so the testbench's unknown-bit checks and
   the wrappers' X assertions cannot fire.
 - Of the 30 mutant rows, M09 is waived, because it only reads a buffer index
