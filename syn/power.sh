@@ -51,7 +51,12 @@ for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_21112
   std_libs+=("$lib")
 done
 std_libs+=("$nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
-macro_libs=("$nldm/fakeram7_256x256.lib" "$nldm/fakeram7_256x34.lib")
+# the Liberty file of every macro kind that the netlist instantiates
+macro_libs=()
+for macro in $(grep -oE '^ *fake(ram|regfile)[0-9a-z_]+ ' "$syn_out/netlist.v" | sort -u); do
+  [ -s "$nldm/$macro.lib" ] || fail "macro $macro of the netlist has no Liberty file in $nldm"
+  macro_libs+=("$nldm/$macro.lib")
+done
 
 rm -rf "$out"
 mkdir -p "$out"
