@@ -97,8 +97,10 @@ Reset
 -----
 
 Reset clears the window steps and the output valid, so no further jet beat of a
-crossing in flight is presented. Sums, window and output data are not reset
-and are always written before they are read.
+crossing in flight is presented. It also clears every live flag (the held row
+pairs, the kept super-towers and the window), so a sum or saturation register
+that has not been loaded since reset is read as zero. Sums, saturation bits
+and output data are not reset.
 
 Checker
 -------

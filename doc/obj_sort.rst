@@ -113,8 +113,12 @@ data only when a pair is taken.
 Reset
 -----
 
-Reset clears every valid flag and the held lists. Entries in flight are dropped.
-A crossing must start again from column 0 after reset.
+Reset clears the valid flag of every stage and of both held lists, so entries
+in flight and a finished list not yet taken are dropped. Entries, running lists
+and ``objects`` data are not reset. The valid bit of an entry is part of the
+entry and is written with every beat, so it is never read before it is loaded.
+A crossing must start again from column 0 after reset, because the running
+lists are not cleared and only columns 0 and 1 start them afresh.
 
 Checker
 -------

@@ -14,7 +14,7 @@ stale_ok=${GATE_STALE_OK:-0}
 jobs=${GATE_JOBS:-2}
 build_timeout=${GATE_BUILD_TIMEOUT:-3600}
 sim_timeout=${GATE_SIM_TIMEOUT:-7200}
-memory_limit_gb=${GATE_MEMORY_GB:-8}
+memory_limit_gb=${GATE_MEMORY_GB:-16}
 test_name=smoke
 
 fail() {

@@ -116,10 +116,28 @@ module il_eg_find
   logic [WINDOW_COLS-1:1][SUM_ROWS-1:0] window_nonzero;
 
   always_ff @(posedge clk) begin
-    if (tower.valid) begin
+    if (rst) begin
+      window_quiet   <= '1;
+      window_nonzero <= '0;
+    end else if (tower.valid) begin
       for (int col = 0; col < SLOTS; col++) begin
         window_quiet[col] <= window_quiet[col+SLOTS];
         window_quiet[col+SLOTS] <= tower.column_eg_quiet[col];
+      end
+      for (int col = 1; col < SLOTS; col++) begin
+        window_nonzero[col] <= window_nonzero[col+SLOTS];
+      end
+      for (int col = 0; col < SLOTS; col++) begin
+        for (int row = 0; row < SUM_ROWS; row++) begin
+          window_nonzero[col+SLOTS][row] <= tower.eg_nonzero[col][HALO-1+row];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tower.valid) begin
+      for (int col = 0; col < SLOTS; col++) begin
         if (!window_quiet[col+SLOTS]) begin
           window_class[col] <= window_class[col+SLOTS];
         end
@@ -131,7 +149,6 @@ module il_eg_find
       end
 
       for (int col = 1; col < SLOTS; col++) begin
-        window_nonzero[col] <= window_nonzero[col+SLOTS];
         for (int row = 0; row < SUM_ROWS; row++) begin
           if (window_nonzero[col+SLOTS][row]) begin
             window_et[col][row] <= window_et[col+SLOTS][row];
@@ -141,7 +158,6 @@ module il_eg_find
       end
       for (int col = 0; col < SLOTS; col++) begin
         for (int row = 0; row < SUM_ROWS; row++) begin
-          window_nonzero[col+SLOTS][row] <= tower.eg_nonzero[col][HALO-1+row];
           if (tower.eg_nonzero[col][HALO-1+row]) begin
             window_et[col+SLOTS][row] <= tower.eg_et[col][HALO-1+row];
             window_saturated[col+SLOTS][row] <= tower.eg_saturated[col][HALO-1+row];
@@ -209,6 +225,7 @@ module il_eg_find
         .CORE(CORE)
     ) u_plane (
         .clk        (clk),
+        .rst        (rst),
         .advance    (column_valid),
         .class_code (class_code),
         .threshold  (column_threshold[plane]),
@@ -224,6 +241,7 @@ module il_eg_find
       .CORE(CORE)
   ) u_column (
       .clk          (clk),
+      .rst          (rst),
       .advance      (column_valid),
       .load_slot    (load_slot),
       .em_et        (window_et[WINDOW_COLS-2:1]),
@@ -300,11 +318,18 @@ module il_eg_find
     assign ready = template_valid && template_group == WORD_INDEX_W'(GROUP);
 
     always_ff @(posedge clk) begin
-      if (ready) begin
-        held_code[region_col] <= engine_code[ENGINE];
-        held_quiet[region_col] <= engine_quiet[ENGINE];
+      if (rst) begin
+        held_candidate[region_col] <= '0;
+      end else if (ready) begin
         held_candidate[region_col] <= engine_candidate[ENGINE];
-        held_flag[region_col] <= engine_flag[ENGINE];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (ready) begin
+        held_code[region_col]  <= engine_code[ENGINE];
+        held_quiet[region_col] <= engine_quiet[ENGINE];
+        held_flag[region_col]  <= engine_flag[ENGINE];
       end
       for (int row = 0; row < REGION_ROWS; row++) begin
         if (ready && engine_candidate[ENGINE][row]) begin

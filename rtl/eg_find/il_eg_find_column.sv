@@ -9,6 +9,7 @@ module il_eg_find_column
     localparam int unsigned COLUMNS = SLOTS + 1
 ) (
     input  logic                                                        clk,
+    input  logic                                                        rst,
     input  logic                                                        advance,
     input  logic [      SLOTS-1:0]                                      load_slot,
     input  logic [WINDOW_COLS-2:1][     SUM_ROWS-1:0][        ET_W-1:0] em_et,
@@ -58,12 +59,20 @@ module il_eg_find_column
 
   // sums and quiet bits, held where the towers are zero or quiet
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (rst) begin
+      slot_live   <= '0;
+      slot_quiet  <= '1;
+      carry_live  <= '0;
+      carry_quiet <= 1'b1;
+    end else if (advance) begin
       slot_live   <= next_live;
       slot_quiet  <= column_quiet;
       carry_live  <= slot_live[SLOTS-1];
       carry_quiet <= slot_quiet[SLOTS-1];
     end
+  end
+
+  always_ff @(posedge clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       for (int row = 0; row < TEMPLATE_ROWS; row++) begin
         if (advance && next_live[slot][row]) begin

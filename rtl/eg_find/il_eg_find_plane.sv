@@ -9,6 +9,7 @@ module il_eg_find_plane
     localparam int unsigned COLUMNS = SLOTS + 1
 ) (
     input  logic                                                 clk,
+    input  logic                                                 rst,
     input  logic                                                 advance,
     input  logic [WINDOW_COLS-1:0][WINDOW_ROWS-1:0][CLASS_W-1:0] class_code,
     input  logic [    CLASS_W-1:0]                               threshold,
@@ -85,10 +86,16 @@ module il_eg_find_plane
 
   // results, held while the plane is off, the columns are quiet or nothing fires
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (rst) begin
+      slot_live  <= '0;
+      carry_live <= 1'b0;
+    end else if (advance) begin
       slot_live  <= next_live;
       carry_live <= slot_live[SLOTS-1];
     end
+  end
+
+  always_ff @(posedge clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (advance && next_live[slot]) begin
         slot_b1[slot] <= next_b1[slot];

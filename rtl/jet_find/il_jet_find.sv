@@ -95,10 +95,15 @@ module il_jet_find
   logic [KEPT_ROWS-1:0]             held_saturated;
 
   always_ff @(posedge clk) begin
+    if (rst) begin
+      held_live <= '0;
+    end else if (tower.valid) begin
+      held_live <= pair_live[2];
+    end
+  end
+
+  always_ff @(posedge clk) begin
     for (int unsigned row = 0; row < KEPT_ROWS; row++) begin
-      if (tower.valid) begin
-        held_live[row] <= pair_live[2][row];
-      end
       if (tower.valid && pair_live[2][row]) begin
         held_et[row] <= pair_et[2][row];
         held_saturated[row] <= pair_saturated[2][row];
@@ -141,10 +146,15 @@ module il_jet_find
     assign load = tower.valid && tower.group == WORD_INDEX_W'(load_group(SUPER_COL));
 
     always_ff @(posedge clk) begin
+      if (rst) begin
+        kept_live[column] <= '0;
+      end else if (load) begin
+        kept_live[column] <= beat_live[KIND];
+      end
+    end
+
+    always_ff @(posedge clk) begin
       for (int unsigned row = 0; row < KEPT_ROWS; row++) begin
-        if (load) begin
-          kept_live[column][row] <= beat_live[KIND][row];
-        end
         if (load && beat_live[KIND][row]) begin
           kept_et[column][row] <= beat_et[KIND][row];
           kept_saturated[column][row] <= beat_saturated[KIND][row];
@@ -225,11 +235,16 @@ module il_jet_find
   end
 
   always_ff @(posedge clk) begin
+    if (rst) begin
+      window_live <= '0;
+    end else if (step_active) begin
+      window_live <= shift_live;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     for (int unsigned column = 0; column < 3; column++) begin
       for (int unsigned row = 0; row < KEPT_ROWS; row++) begin
-        if (step_active) begin
-          window_live[column][row] <= shift_live[column][row];
-        end
         if (step_active && shift_live[column][row]) begin
           window_et[column][row] <= shift_et[column][row];
           window_saturated[column][row] <= shift_saturated[column][row];

@@ -105,6 +105,7 @@ make pnr           # layout of the reduced build with the OpenROAD flow
 | mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 24 killed, 5 proved equivalent by eqy, 1 waived | `make mutants` |
 | CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 2,218 s (37 minutes) on the shared machine at a load average of 7 to 21 from other jobs, not yet measured on an idle machine | `make ci` |
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 34.7% (12.129 mW over 34.999 mW) on the netlist without il_ro_buf and il_mon; `make power` not yet run as one target on the whole design | the steps of `make power` |
+| synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | 531 of 531 cycles after reset equal to the RTL, no unknown control output and no unknown data under valid, with the test's 8-cycle reset and with a 1-cycle reset (netlist of the sources before the reset of the il_eg_find and il_jet_find flags) | `make gate` |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 687,782 cells, 207,639 µm² with 49 SRAM macros, worst setup slack +605.8 ps (il_out_fmt), no negative slack; 4,827 clock gates with 124,529 of 125,245 flip-flops behind one; every array above 4,096 bits in a macro | `make synth` |
 
 Per unit, from the same `make synth` run (flip-flops include the
@@ -175,16 +176,13 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   routing with congestion. The flow's synthesis of the current reduced build
   passes and maps the spy buffer to four register files
   (`PNR_STAGE=synth make pnr`, 674 s), but its layout has not been run.
-- `make gate` has not been run on a current whole-design netlist. On the
-  older netlist without il_ro_buf and il_mon (`GATE_STALE_OK=1`) it fails.
-  Both replays of `smoke` from X, with the test's 8-cycle reset and with the
-  reset cut to one cycle, keep every control output known in all 531 cycles
-  after reset, but `obj_data` is X in 5 cycles of the first object frame
-  while `obj_valid` is high. The netlist matches the RTL when every
-  flip-flop starts at 0 or at 1, so the X comes from the unknown initial
-  state. Whether it is pessimism of the X simulation or a real dependence on
-  the power-up state (one path leads to `carry_sum` in il_eg_find) is not
-  settled.
+- `make gate` has not been run since il_eg_find and il_jet_find gave their
+  live and quiet flags a reset, because the whole design has not been
+  synthesized since. The replay passes with the same counts on the earlier
+  netlist with those two units replaced by their `make synth BLOCK=...`
+  netlists (`GATE_SYN_DIR` and `GATE_STALE_OK=1`). The X in `obj_data` that an
+  older netlist without il_ro_buf and il_mon showed in its first frame does
+  not appear on the whole design, and its cause was not traced.
 - `make coverage` fails: lines and branches are above 90% in every unit, but
   the cover point `record_lost` is never hit, because no test sends accepts
   close enough together for a pipeline row to be overwritten before it is
