@@ -102,7 +102,7 @@ make pnr           # layout of the reduced build with the OpenROAD flow
 | link faults and monitoring: CRC errors, crossing-number mismatches, skews of 0 to 8 words on every link, a link that drops and returns | statuses, counters, `LINK_STATUS` with skew and the interrupt as the model, realignment at the next crossing-zero | 205 of 205 frames exact, 741 register accesses and 5 interrupt checks as the model | `make test TESTS=top/monitor_links` |
 | the six monitoring tests (links, hot towers, self-check, spy buffer, injection, reset) | every frame and register read as the model | 997 of 997 frames exact, 7,470 register accesses as the model, at most 2 wait states | `make test TESTS="top/monitor_*"` |
 | RTL coverage, all tests | 90% of lines and branches | 97.7% of lines (2,168 of 2,218), 98.1% of branches (899 of 916); 30 of 31 cover points hit | `make coverage` |
-| mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 24 killed, 5 proved equivalent by eqy, 1 waived | `make mutants` |
+| mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
 | CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 2,218 s (37 minutes) on the shared machine at a load average of 7 to 21 from other jobs, not yet measured on an idle machine | `make ci` |
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 34.7% (12.129 mW over 34.999 mW) on the netlist without il_ro_buf and il_mon; `make power` not yet run as one target on the whole design | the steps of `make power` |
 | synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | 531 of 531 cycles after reset equal to the RTL, no unknown control output and no unknown data under valid, with the test's 8-cycle reset and with a 1-cycle reset (netlist of the sources before the reset of the il_eg_find and il_jet_find flags) | `make gate` |
@@ -239,5 +239,8 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   tests added after that commit.
 - Verilator is a two-state simulator, so the testbench's unknown-bit checks and
   the wrappers' X assertions cannot fire.
-- Of the 30 mutant rows, M09 is waived, because it only reads a buffer index
-  that the receiver never selects.
+- Of the 30 mutant rows, two are waived, the most the rules allow. M09 only
+  reads a buffer index that the receiver never selects. M03 reads the e/γ
+  list one past its last object, which no simulation can see and which
+  synthesis leaves undefined, so its eqy proof fails. `unit/out_fmt` killed
+  M03 until the region codes of il_out_fmt were stored by column.
