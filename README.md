@@ -101,9 +101,9 @@ make pnr           # layout of the reduced build with the OpenROAD flow
 | the same at full occupancy with accepts that ignore throttle | nothing lost | 2,491 of 2,491 events and 4,754 records exact, none dropped; throttle 0.000% | `make readout-full` |
 | link faults and monitoring: CRC errors, crossing-number mismatches, skews of 0 to 8 words on every link, a link that drops and returns | statuses, counters, `LINK_STATUS` with skew and the interrupt as the model, realignment at the next crossing-zero | 205 of 205 frames exact, 741 register accesses and 5 interrupt checks as the model | `make test TESTS=top/monitor_links` |
 | the six monitoring tests (links, hot towers, self-check, spy buffer, injection, reset) | every frame and register read as the model | 997 of 997 frames exact, 7,470 register accesses as the model, at most 2 wait states | `make test TESTS="top/monitor_*"` |
-| RTL coverage, all tests | 90% of lines and branches | 97.7% of lines (2,168 of 2,218), 98.1% of branches (899 of 916); 30 of 31 cover points hit | `make coverage` |
+| RTL coverage, all tests | 90% of lines and branches, every cover point | 98.1% of lines (2,255 of 2,299), 98.5% of branches (942 of 956), 31 of 31 cover points hit, from the 51 tests of the CI run | `make ci` (coverage phase) |
 | mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
-| CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 2,218 s (37 minutes) on the shared machine at a load average of 7 to 21 from other jobs, not yet measured on an idle machine | `make ci` |
+| CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 1,411 s (23.5 minutes) with 4 proof and 4 simulation jobs, while two power runs shared the machine (lint 274 s, elab 194 s, test 606 s, coverage 1 s, mutants 566 s, formal 1,410 s) | `make ci` |
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 34.7% (12.129 mW over 34.999 mW) on the netlist without il_ro_buf and il_mon; `make power` not yet run as one target on the whole design | the steps of `make power` |
 | synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | 531 of 531 cycles after reset equal to the RTL, no unknown control output and no unknown data under valid, with the test's 8-cycle reset and with a 1-cycle reset (netlist of the sources before the reset of the il_eg_find and il_jet_find flags) | `make gate` |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 687,782 cells, 207,639 µm² with 49 SRAM macros, worst setup slack +605.8 ps (il_out_fmt), no negative slack; 4,827 clock gates with 124,529 of 125,245 flip-flops behind one; every array above 4,096 bits in a macro | `make synth` |
@@ -183,12 +183,6 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   netlists (`GATE_SYN_DIR` and `GATE_STALE_OK=1`). The X in `obj_data` that an
   older netlist without il_ro_buf and il_mon showed in its first frame does
   not appear on the whole design, and its cause was not traced.
-- `make coverage` fails: lines and branches are above 90% in every unit, but
-  the cover point `record_lost` is never hit, because no test sends accepts
-  close enough together for a pipeline row to be overwritten before it is
-  copied. The lost-record path of the readout is therefore untested.
-- The coverage report is a phase of `make ci`, so CI fails for as long as
-  `make coverage` does.
 - The readout ordering proof (`ro_order`) is bounded at 17 cycles (18 with a
   one-event derandomizer). Within that depth only window-error events and
   drops reach the stream, so events with records are checked only by the
@@ -226,17 +220,6 @@ check that does not yet pass. Tests that fail are listed with their reasons in
 - The RAM wrappers' assertions are not disabled during reset, so a RAM enable
   driven by a flip-flop not yet reset could fire them in the first cycle;
   il_mon gates its spy write with reset for this reason.
-- `make ci` is above its half-hour aim in the only measurement of its
-  parallel form. `.ci/run` on a clone of commit 6b744bc with the present CI
-  scripts, no `build` folder and an empty `HOME` took 2,218 s with 3 proof
-  jobs and 3 simulation jobs, while other
-  jobs kept the 8-core machine at a load average of 7 to 21 (median 12). Each
-  proof task took two to four times as long as in the earlier serial run
-  (1,926 s in all), and the proofs were the longest phase at 2,218 s. The
-  tests took 818 s, the coverage report 2 s and the mutants 860 s after them,
-  lint 258 s and elaboration 188 s. The default split of 4 proof and 4
-  simulation jobs on 8 cores has not been measured, and neither have the
-  tests added after that commit.
 - Verilator is a two-state simulator, so the testbench's unknown-bit checks and
   the wrappers' X assertions cannot fire.
 - Of the 30 mutant rows, two are waived, the most the rules allow. M09 only
