@@ -92,7 +92,7 @@ Findings on the plan
      - Pattern held as eight 1,152-bit rows of register-clocked flops, settings
        latched once per crossing, pattern writes refused while injection is
        enabled.
-     - Top-level test ``monitor_inject`` (all 36 links on every crossing bit-exact through the object links, test-pulse crossings only, injection enabled by APB in mid-crossing taking effect at the next crossing, a refused pattern write); ``tb_mon`` (the per-crossing latch with the enable toggled in mid-crossing, the refusal window); ``tb_lnk_rx`` (the receivers' injection path). The readout records of injected crossings are not compared yet.
+     - Top-level test ``monitor_inject`` (all 36 links on every crossing bit-exact through the object links, test-pulse crossings only, injection enabled by APB in mid-crossing taking effect at the next crossing, a refused pattern write); ``tb_mon`` (the per-crossing latch with the enable toggled in mid-crossing, the refusal window); ``tb_lnk_rx`` (the receivers' injection path); top-level test ``readout_inject`` (the readout records of injected crossings).
    * - R9
      - With column-level gating only and free-running macro clocks, the fixed
        clock power makes the ratio of 5% to full-occupancy power about 60 to 70%
@@ -101,13 +101,13 @@ Findings on the plan
      - Every macro clock gated on access, wide registers held by nonzero flags
        that travel with the data, configuration, sort and counter registers
        held by their load or valid.
-     - Partly: the steps of ``make power`` (OpenSTA power at the slow corner
+     - ``make power`` on the whole design (OpenSTA power at the slow corner
        from 200-crossing gate-level simulations of the synthesized netlist at
        5% non-quiet towers, ``power_low``, and at full occupancy,
-       ``power_full``), run one by one, give a ratio of 34.7%. That netlist
-       holds neither the readout nor the monitoring unit, so their macros and
-       registers are not in the figure, and ``make power`` has not yet run as
-       one target.
+       ``power_full``) gives a ratio of 47.1%, so the target is missed. The
+       SRAM macros take 8.0 mW in both tests, most of it leakage, and without
+       them the ratio is 36.1%. The rules that hold each part still are in
+       the Power section of the specification.
    * - R10
      - The selection built as a full-rate network of about 800 compare-exchange
        elements takes a new set every cycle though one arrives per slot, and it
