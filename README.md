@@ -180,9 +180,12 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   worst setup slack at the slow corner after repair was +4.59 ps. Its detailed
   routing was then killed for lack of memory (21.6 GB peak, with other jobs
   on the machine) after 43 minutes. The first run had stopped in global
-  routing with congestion. The flow's synthesis of the current reduced build
-  passes and maps the spy buffer to four register files
-  (`PNR_STAGE=synth make pnr`, 674 s), but its layout has not been run.
+  routing with congestion. With the readout and monitoring units in the top,
+  the flow's synthesis stopped at its memory check until the spy buffer was
+  mapped to register files there too. It now passes (`PNR_STAGE=synth make
+  pnr`, 674 s), and a run of the whole flow on the current reduced build
+  passed floorplan and was stopped in global placement to free the machine,
+  so no layout of the design with macros exists.
 - `make gate` has not been run since il_eg_find and il_jet_find gave their
   live and quiet flags a reset, because the whole design has not been
   synthesized since. The replay passes with the same counts on the earlier
