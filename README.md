@@ -103,7 +103,7 @@ make pnr           # layout of the reduced build with the OpenROAD flow
 | the six monitoring tests (links, hot towers, self-check, spy buffer, injection, reset) | every frame and register read as the model | 997 of 997 frames exact, 7,470 register accesses as the model, at most 2 wait states | `make test TESTS="top/monitor_*"` |
 | RTL coverage, all tests | 90% of lines and branches, every cover point | 98.1% of lines (2,255 of 2,299), 98.5% of branches (942 of 956), 31 of 31 cover points hit, from the 51 tests of the CI run | `make ci` (coverage phase) |
 | mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
-| CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 1,411 s (23.5 minutes) with 4 proof and 4 simulation jobs, while two power runs shared the machine (lint 274 s, elab 194 s, test 606 s, coverage 1 s, mutants 566 s, formal 1,410 s) | `make ci` |
+| CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 1,225 s (20.4 minutes) with 4 proof and 4 simulation jobs, passed, while a power run and a readout run shared the machine (lint 286 s, elab 217 s, test 577 s, coverage 1 s, mutants 646 s, formal 1,209 s) | `make ci` |
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.1% (21.989 mW over 46.648 mW) on the whole design, missed; the SRAM macros take 8.0 mW in both tests (5.8 mW leakage), and without them the ratio is 36.1% | `make power` |
 | synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | 531 of 531 cycles after reset equal to the RTL, no unknown control output and no unknown data under valid, with the test's 8-cycle reset and with a 1-cycle reset (netlist of the sources before the reset of the il_eg_find and il_jet_find flags) | `make gate` |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 687,782 cells, 207,639 µm² with 49 SRAM macros, worst setup slack +605.8 ps (il_out_fmt), no negative slack; 4,827 clock gates with 124,529 of 125,245 flip-flops behind one; every array above 4,096 bits in a macro | `make synth` |
