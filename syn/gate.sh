@@ -96,7 +96,7 @@ yosys -q -l "$out/cells.log" -p "$read_libs write_verilog -noattr $out/cells.v" 
 echo "gate: building the RTL testbench with the port recorder"
 timeout "$build_timeout" verilator --binary --timing --assert --x-assign unique --x-initial unique \
   --timescale 1ns/1ps -Wno-fatal --output-split 4000 --output-split-cfuncs 400 -CFLAGS -O1 \
-  -f dv/gate/record.f --top-module tb_l1calo --build-jobs "$jobs" -Mdir "$out/record" \
+  -f dv/power/record.f --top-module tb_l1calo --build-jobs "$jobs" -Mdir "$out/record" \
   >"$out/record.log" 2>&1 || fail "RTL testbench build failed or timed out, see $out/record.log"
 mkdir -p "$out/rtl"
 bash dv/tb/gen.sh "$test_name" "$out/rtl/case" >"$out/rtl/gen.log" 2>&1 ||
