@@ -104,8 +104,8 @@ Findings on the plan
      - ``make power`` on the whole design (OpenSTA power at the slow corner
        from 200-crossing gate-level simulations of the synthesized netlist at
        5% non-quiet towers, ``power_low``, and at full occupancy,
-       ``power_full``) gives a ratio of 47.1%, so the target is missed. The
-       SRAM macros take 8.0 mW in both tests, most of it leakage, and without
+       ``power_full``) gives a ratio of 47.7%, so the target is missed. The
+       SRAM macros take 8.5 mW in both tests, most of it leakage, and without
        them the ratio is 36.1%. The rules that hold each part still are in
        the Power section of the specification.
    * - R10

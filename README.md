@@ -104,7 +104,7 @@ make pnr           # layout of the reduced build with the OpenROAD flow
 | RTL coverage, all tests | 90% of lines and branches, every cover point | 98.1% of lines (2,255 of 2,299), 98.5% of branches (942 of 956), 31 of 31 cover points hit, from the 51 tests of the CI run | `make ci` (coverage phase) |
 | mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
 | CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 1,225 s (20.4 minutes) with 4 proof and 4 simulation jobs, passed, while a power run and a readout run shared the machine (lint 286 s, elab 217 s, test 577 s, coverage 1 s, mutants 646 s, formal 1,209 s) | `make ci` |
-| power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.1% (21.989 mW over 46.648 mW) on the whole design, missed; the SRAM macros take 8.0 mW in both tests (5.8 mW leakage), and without them the ratio is 36.1% | `make power` |
+| power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.7% (22.491 mW over 47.158 mW) on the whole design, missed; the SRAM macros take 8.5 mW in both tests (6.3 mW leakage), and without them the ratio is 36.1% | `make power` |
 | synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | 531 of 531 cycles after reset equal to the RTL, no unknown control output and no unknown data under valid, with the test's 8-cycle reset and with a 1-cycle reset (netlist of the sources before the reset of the il_eg_find and il_jet_find flags) | `make gate` |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 687,782 cells, 207,639 µm² with 49 SRAM macros, worst setup slack +605.8 ps (il_out_fmt), no negative slack; 4,827 clock gates with 124,529 of 125,245 flip-flops behind one; every array above 4,096 bits in a macro | `make synth` |
 
@@ -141,17 +141,15 @@ check that does not yet pass. Tests that fail are listed with their reasons in
 `dv/known_failures.txt`.
 
 - Power misses its limit: `make power` on the whole design gives a ratio of
-  47.1% against 40% (21.989 mW at 5% non-quiet towers over 46.648 mW at full
-  occupancy). The 49 SRAM macros take about 8.0 mW in both tests, 5.8 mW of
-  it leakage from the placeholder fakeram Liberty files, and the pipeline
-  macros are written in every crossing whatever its occupancy. Without the
-  macros the ratio is 36.1%. This is the second attempt at the ratio (the
-  first, 34.7%, had neither il_ro_buf nor il_mon), so the miss is listed
-  here with its best figure. That run read only the Liberty files of the two
-  fakeram kinds, so the four spy register files were black boxes without
-  power, and its netlist predates the reset of the il_eg_find and il_jet_find
-  flags. `make power` took 97 minutes, most of it the Icarus replay of
-  `power_full`. A replay in Verilator was tried on an older netlist (about 65
+  47.7% against 40% (22.491 mW at 5% non-quiet towers over 47.158 mW at full
+  occupancy). The 49 SRAM macros take about 8.5 mW in both tests, 6.3 mW of
+  it leakage from the placeholder fakeram and register-file Liberty files,
+  and the pipeline macros are written in every crossing whatever its
+  occupancy. Without the macros the ratio is 36.1%. This is the second
+  attempt at the ratio (the first, 34.7%, had neither il_ro_buf nor il_mon),
+  so the miss is listed here with its best figure. The netlist predates the
+  reset of the il_eg_find and il_jet_find flags. `make power` took 90
+  minutes, most of it the Icarus replay of `power_full`. A replay in Verilator was tried on an older netlist (about 65
   minutes after synthesis, 47 of them its build) and not adopted.
 - Some registers still have no usable load enable and so no clock gate: small
   groups in il_mon, 64 flip-flops of il_ro_buf in groups below eight (sequencer
