@@ -32,6 +32,7 @@ module il_ctl_apb
   logic                  write_allowed_q;
   logic                  refused_q;
   logic                  complete;
+  logic                  answer_load;
 
   assign mon_range = paddr >= REG_MON_BASE && paddr <= REG_MON_LIMIT;
   assign readout_range = paddr >= REG_RO_BASE && paddr <= REG_RO_LIMIT;
@@ -56,6 +57,10 @@ module il_ctl_apb
   assign readout_bus.strobe = pstrb;
   assign readout_done = readout_bus.request && readout_bus.ready;
 
+  // the answer registers are nonzero only while ready_q is set, so they load
+  // only on a decode or to clear an answer, and their clock can be gated
+  assign answer_load = local_decode || mon_done || readout_done || ready_q;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       ready_q <= 1'b0;
@@ -63,7 +68,7 @@ module il_ctl_apb
       error_q <= 1'b0;
       write_allowed_q <= 1'b0;
       refused_q <= 1'b0;
-    end else begin
+    end else if (answer_load) begin
       ready_q <= local_decode || mon_done || readout_done;
       read_data_q <= '0;
       error_q <= 1'b0;

@@ -69,6 +69,7 @@ module il_ctl_regs
   logic                      commit_count_clear;
   logic                      refused_count_clear;
   logic                      irq_q;
+  logic                      interrupt_load;
 
   for (genvar i = 0; i < APB_DATA_W / 8; i++) begin : g_byte_mask
     assign byte_mask[8*i+:8] = {8{strobe[i]}};
@@ -316,6 +317,10 @@ module il_ctl_regs
   assign commit_count_load = commit_count_clear || commit;
   assign refused_count_load = refused_count_clear || refuse;
 
+  // request and interrupt registers, which change only on a control write or a
+  // cause (a commit included)
+  assign interrupt_load = control_write || |irq_set;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       shadow_q <= CFG_RESET;
@@ -330,9 +335,12 @@ module il_ctl_regs
       irq_q <= 1'b0;
     end else begin
       shadow_q <= shadow_d;
-      commit_request_q <= commit_request_d;
-      irq_status_q <= irq_status_d;
-      irq_enable_q <= irq_enable_d;
+      if (interrupt_load) begin
+        commit_request_q <= commit_request_d;
+        irq_status_q <= irq_status_d;
+        irq_enable_q <= irq_enable_d;
+        irq_q <= |(irq_status_d & irq_enable_d);
+      end
       for (int i = 0; i < APB_DATA_W / 8; i++) begin
         if (scratch_write && strobe[i]) begin
           scratch_q[8*i+:8] <= write_data[8*i+:8];
@@ -350,7 +358,6 @@ module il_ctl_regs
       if (refused_count_load) begin
         refused_count_q <= refused_count_d;
       end
-      irq_q <= |(irq_status_d & irq_enable_d);
     end
   end
 

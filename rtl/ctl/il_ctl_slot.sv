@@ -152,8 +152,12 @@ module il_ctl_slot
       draining_q <= draining_d;
       drain_count_q <= drain_count_d;
       restart_pending_q <= restart_pending_d;
-      bcid_q <= bcid_d;
-      slot_index_q <= slot_index_d;
+      if (zero_accepted || slot_end) begin
+        bcid_q <= bcid_d;
+      end
+      if (slot_end) begin
+        slot_index_q <= slot_index_d;
+      end
       if (slot_start) begin
         slot_epoch_q <= epoch;
       end
