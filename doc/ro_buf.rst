@@ -160,6 +160,10 @@ increment that meets a clearing write leaves 1. Unlisted addresses and writes to
 ``irq_event[IRQ_DERAND_OVERFLOW]`` and a kept window error pulses
 ``irq_event[IRQ_WINDOW_ERROR]``.
 
+The reset marks of ``RO_WATERMARK`` are taken from ``DERAND_EVENTS`` of the
+instance, and elaboration stops with an error when one of them does not fit
+its 8-bit field.
+
 Storage and clock gating
 ------------------------
 

@@ -94,7 +94,9 @@ module il_ro_buf
   end
 
   // registers
-  il_ro_buf_regs u_regs (
+  il_ro_buf_regs #(
+      .DERAND_EVENTS(DERAND_EVENTS)
+  ) u_regs (
       .clk          (clk),
       .rst          (rst),
       .bus          (bus),

@@ -1,7 +1,8 @@
 module il_ro_buf_regs
   import il_pkg::*;
 #(
-    localparam int unsigned OCCUPANCY_W = 8
+    parameter  int unsigned DERAND_EVENTS = 16,
+    localparam int unsigned OCCUPANCY_W   = 8
 ) (
     input  logic                              clk,
     input  logic                              rst,
@@ -16,8 +17,10 @@ module il_ro_buf_regs
 );
 
   localparam int unsigned ADDRESS_WORD_W = APB_ADDR_W - 2;
-  localparam logic [7:0] HIGH_MARK_RESET = 8'd48;
-  localparam logic [7:0] LOW_MARK_RESET = 8'd32;
+  localparam int unsigned HIGH_MARK = 3 * DERAND_EVENTS;
+  localparam int unsigned LOW_MARK = 2 * DERAND_EVENTS;
+  localparam logic [7:0] HIGH_MARK_RESET = 8'(HIGH_MARK);
+  localparam logic [7:0] LOW_MARK_RESET = 8'(LOW_MARK);
   localparam int unsigned HIGH_BYTE = 0;
   localparam int unsigned LOW_BYTE = 2;
 
@@ -50,6 +53,11 @@ module il_ro_buf_regs
     end
     return value;
   endfunction
+
+  // the reset marks fit the 8-bit fields
+  if (HIGH_MARK > 255 || LOW_MARK > 255) begin : g_marks_checked
+    $error("reset marks %0d and %0d do not fit 8 bits", HIGH_MARK, LOW_MARK);
+  end
 
   assign word = bus.address[APB_ADDR_W-1:2];
   assign write = bus.request && bus.write;

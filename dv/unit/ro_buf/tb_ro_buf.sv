@@ -20,7 +20,7 @@ module tb_ro_buf
   localparam int RING = 8;
   localparam int WATCHDOG_CYCLES = 600000;
   localparam int REPORT_LIMIT = 12;
-  localparam logic [31:0] WATERMARK_RESET = 32'h0020_0030;
+  localparam logic [31:0] WATERMARK_RESET = {16'(2 * DERAND_EVENTS), 16'(3 * DERAND_EVENTS)};
   localparam logic [31:0] WATERMARK_BITS = 32'h00FF_00FF;
   localparam logic [LATENCY_W-1:0] LATENCY_RESET = 9'd100;
   localparam logic [WINDOW_W-1:0] WINDOW_RESET = 2'd1;
