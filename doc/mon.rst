@@ -64,7 +64,10 @@ that holds a core column: 6 in the full build and 1 in the reduced build.
    * - ``LINK_STATUS`` changes
      - 21
      - 21
-   * - link counters change, link-error cause raised
+   * - link-error cause raised
+     - 21
+     - 21
+   * - link counters and ``IRQ_STATUS.LINK_ERROR`` change
      - 22
      - 22
    * - hot-map update, hot-tower cause raised

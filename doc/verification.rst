@@ -561,6 +561,17 @@ with the same name.
        first cycle after reset
      - the first event cut after its ten beats, no beat in or right after the
        reset, events numbered from 0 again
+   * - ``readout_reset_access``
+     - marks of 6 and 3 written, a reset while the stream is stalled after
+       ten beats of the first of four W 3 events and ``throttle`` is high,
+       then a crossing-zero, an accept and a read of ``RO_WATERMARK`` in the
+       first cycle after reset and reads of the three event counters in the
+       next three blocks
+     - the first event cut after its ten beats and never completed,
+       ``m_axis_tvalid`` and ``throttle`` low from the cycle after ``rst`` is
+       first sampled high to the first cycle after it falls, ``throttle`` at
+       phase 0 of every block up to the release, ``RO_WATERMARK`` at its
+       reset value and the counters of the new accept only
    * - ``readout_throttle``
      - W 3 accepts into a held stream until the high mark, ``RO_WATERMARK``
        written five times while the slot waits, marks of 6 and 3, a release
@@ -594,6 +605,67 @@ with the same name.
      - an arming write for a test pulse swept over nine cycles around the
        pulse sample
      - the capture of each run as the model gives it for the order it takes
+   * - ``monitor_meet_inject``
+     - a write that sets ``INJECT_CTRL.ENABLE`` and one that clears it, each
+       set up 9 to 0 cycles before t(N) of a test-pulse crossing N (ten
+       points each), with a pattern of one core tower of code 1 and a
+       hot-tower window of eight crossings with threshold 1
+     - every frame exact and the same whether or not N is injected, and the
+       ``HOT_MAP`` word of the tower after each window as the model gives it.
+       The tower's bit is open for the six writes of each sweep that may
+       complete on either side of t(N).
+   * - ``monitor_meet_irq``
+     - a write of 1 to one ``IRQ_STATUS`` bit swept one cycle at a time across
+       the window of a new cause, for ``LINK_ERROR`` (11 points) and
+       ``HOT_TOWER`` (15 points), each against a cause of the same bit and of
+       the other bit, and every bit cleared after each point
+     - the other bit's cause kept and the written bit clear in every read, the
+       same bit set or clear exactly where the write completes before the
+       window or after it, and 0 after each clear of every bit
+   * - ``monitor_meet_irq_mon``
+     - as ``monitor_meet_irq`` for ``SELFCHECK`` (15 points, plane 2 forced
+       low in self-check mode) and ``SPY_DONE`` (15 points, an immediate
+       capture armed 16 slots ahead), with ``IRQ_ENABLE`` set to the raised
+       bit where both causes are of one bit and to the written bit otherwise
+     - as ``monitor_meet_irq``, and ``irq`` in every cycle where the model
+       pins it down (12,447 of 13,905 cycles)
+   * - ``monitor_meet_irq_ctl``
+     - the same for ``COMMIT_DONE`` (8 points, a resync three slots after a
+       ``COMMIT_REQUEST`` write) and ``CZ_IGNORED`` (8 points, a crossing-zero
+       at phase 4)
+     - as ``monitor_meet_irq_mon`` (2,324 of 2,736 cycles of ``irq``)
+   * - ``monitor_meet_irq_ro``
+     - the same for ``WINDOW_ERROR`` (9 points, L 1 with the stream free) and
+       ``DERAND_OVERFLOW`` (9 points, the stream held and the derandomizer
+       filled), each against a cause of the same bit and a ``CZ_IGNORED``
+       cause
+     - as ``monitor_meet_irq_mon`` (1,752 of 2,268 cycles of ``irq``), and
+       every event as the model gives it
+   * - ``monitor_meet_select``
+     - as ``monitor_meet_inject`` with ``INJECT_CTRL.ENABLE`` set throughout
+       and a write that selects the tower's link or deselects it swept
+       instead
+     - as ``monitor_meet_inject``
+   * - ``soak``, ``soak_short``
+     - a working day in two runs of 2,400 and 1,600 crossings (1,500 and 900
+       with another seed in ``soak_short``). Traffic changes between 5%
+       non-quiet towers and full occupancy every 250 to 450 crossings, with a
+       crossing-zero every 400. A retune every 250 to 400 crossings commits
+       new class thresholds and modes, plane enables and thresholds,
+       self-check on or off, band edges, ``READOUT`` or a link mask, each
+       with a refused write, and one is followed by a deferred commit. CRC
+       and crossing-number errors come in episodes of 30 crossings, one link
+       breaks in mid-frame and is silent until the next crossing-zero,
+       another moves one word later and a third is masked and unmasked.
+       Accepts come one per 40 crossings on average and at least 3 apart
+       with ``random`` ready. Every third block has a monitoring access,
+       ``IRQ_STATUS`` and the counters are read and cleared, hot-tower
+       windows run, three spy captures are made (test pulse, first link
+       error, immediate) and one crossing-zero comes at phase 5. The first
+       run ends in a restart with events held and accepts in its drain,
+       followed by a commit while waiting and new skews.
+     - every frame, event and record exact, every access and ``irq`` check
+       as the model gives them
 
 Every readout test reads ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``,
 ``RO_WINDOW_ERROR_COUNT``, ``RO_WATERMARK`` and ``IRQ_STATUS`` at the end.
@@ -608,6 +680,18 @@ changes (see the model description), and the case notes give the number of
 reads checked and left unchecked. The accepts of ``monitor_inject`` read
 injected crossings without a ``stream`` line, and ``readout_inject`` compares
 those records.
+
+The soak generator (``dv/model/ilmodel/gen_soak.py``) lays out the slot
+blocks of a day first and then books the accesses into them, keeping reads of
+``IRQ_STATUS`` and the control counters eight blocks behind every crossing with
+a link error and away from accepts, commits and crossing-zeros. It builds the
+day twice from its seed and adds ``irq`` checks in the second build wherever the
+first run of the model pins the output down. With ``random`` ready the model
+takes every accept as kept, so the generator stops with an error unless the
+derandomizer would still hold every event with a sink that takes one beat in
+three cycles and starts each event 64 cycles after its accept. This is an
+assumption on the stream, which the specification does not time. Self-check
+mode never sees a mismatch in these tests, because no flags are forced.
 
 A failing test stays in the list and is entered in ``dv/known_failures.txt``
 with its reason.
@@ -637,8 +721,12 @@ name written with ``--geometry reduced``.
    * - ``physics_eg``
      - 2,000 crossings with e/γ showers in the core, 1,312 candidate regions
      - every frame exact
-   * - ``monitor_meet``, ``monitor_meet_spy``
-     - the full-build cases at reduced size
+   * - ``monitor_meet``, ``monitor_meet_spy``, ``monitor_meet_inject``,
+       ``monitor_meet_irq``, ``monitor_meet_irq_mon``,
+       ``monitor_meet_irq_ctl``, ``monitor_meet_irq_ro``,
+       ``monitor_meet_select``
+     - the full-build cases at reduced size, with the derandomizer of
+       ``monitor_meet_irq_ro`` filled by 16 accepts at L 4 and W 1
      - as in the full build
    * - ``monitor_small``
      - link counters and status, hot towers, a spy capture from a link base
@@ -649,6 +737,23 @@ name written with ``--geometry reduced``.
      - L 4 and W 1 with a held stream, drops, window errors, W 0, accepts in
        the drain of a restart, marks of 10 and 6
      - every event and record equal to the model
+   * - ``readout_throttle``
+     - L 4 and W 1 accepts into a held stream at the reset marks (H 12, Lw
+       8) until 16 crossings are held, with a window error that fills the
+       last place and two drops, a release, then 8 and 9 crossings held with
+       only H written (8, 9, 8 and 10) so that Lw keeps its reset value
+     - ``throttle`` rising with the accept that makes 12 crossings and low
+       once the stream has drained, in every cycle where the model pins it
+       down, then falling at 8 crossings and holding at 9, ``RO_OCCUPANCY``,
+       ``RO_THROTTLE_COUNT`` and ``RO_WATERMARK`` as the model gives them
+   * - ``readout_reset_access``
+     - the full-build case with L 4, W 1, marks of 2 and 1 and the stream
+       stalled after five beats
+     - as in the full build
+   * - ``soak``, ``soak_short``
+     - the full-build days at reduced size, with L 4 and W 1, and W 2 with
+       every window in error after a quarter of the ``READOUT`` retunes
+     - as in the full build
 
 Cluster ET priority
 -------------------
@@ -885,11 +990,24 @@ register that holds its unconstrained initial value.
      - latency checker
    * - ``il_ctl_prop.sv``
      - commit checker
+   * - ``il_mon_harness.sv``
+     - ``il_mon`` at reduced size with free inputs, a slot that starts and
+       stops at will and releases at least a slot apart
+   * - ``il_mon_prop.sv``
+     - monitoring checker at the unit bus: link counters, link-error cause,
+       spy capture and pattern write refusal
+   * - ``il_mon_counter_prop.sv``, ``il_mon_selfcheck_prop.sv``,
+       ``il_mon_hot_prop.sv``
+     - checkers bound into every ``il_mon_counter``, into ``il_mon_rate`` and
+       into ``il_mon_hot``
+   * - ``il_ctl_irq_prop.sv``
+     - ``IRQ_STATUS``, ``IRQ_ENABLE`` and ``irq`` checker at the APB port
    * - ``il_*_prop_bind.sv``
      - ``bind`` statements for simulation
    * - ``props.f``
      - the checkers and their ``bind`` files, for the simulation builds
-   * - ``lnk_rx_align.sby``, ``latency.sby``, ``ctl_commit.sby``
+   * - ``lnk_rx_align.sby``, ``latency.sby``, ``ctl_commit.sby``,
+       ``mon.sby``
      - the proofs, with the ``bind`` statements of the proof form inline
 
 Times below were measured with the ``sby`` command that ``make formal`` runs,
@@ -932,7 +1050,8 @@ Results
 ~~~~~~~
 
 Depth is the number of cycles from the reset cycle on. Bounded tasks use
-``abc bmc3`` and unbounded tasks ``abc pdr``.
+``abc bmc3``. Unbounded tasks use ``abc pdr``, or k-induction in ``smtbmc``
+with yices where the table names it.
 
 .. list-table::
    :header-rows: 1
@@ -1028,6 +1147,71 @@ Depth is the number of cycles from the reset cycle on. Bounded tasks use
        ``sent_in_accept_order``, ``dropped_flag_at_gap``,
        ``held_within_capacity``; ``il_ro_buf_chk``: ``header_has_event``,
        ``header_in_accept_order``, ``drop_flag_marks_gap``
+   * - every monitoring counter stops at 0xFFFFFFFF and never wraps, and a
+       clearing write in the cycle of a step leaves the step
+     - mon
+     - ``il_mon_harness`` (``mon`` ``counters``)
+     - smtbmc yices, k-induction
+     - unbounded (induction length 6)
+     - pass
+     - 6 s
+     - ``il_mon_counter_prop``, in all 31 counters of the reduced build:
+       ``count_held``, ``count_steps``, ``count_stops_at_max``,
+       ``count_never_wraps``, ``clear_keeps_step``
+   * - ``SELFCHECK_STATUS`` bits set by a mismatch and cleared only by their
+       write, a mismatch in the cycle of the write leaves the bit set
+     - mon
+     - ``il_mon_harness`` (``selfcheck``)
+     - abc pdr
+     - unbounded
+     - pass
+     - 5 s
+     - ``il_mon_selfcheck_prop``: ``selfcheck_set_by_mismatch``,
+       ``selfcheck_rises_only_by_mismatch``,
+       ``selfcheck_cleared_only_by_write``, ``selfcheck_cleared_by_write``,
+       ``selfcheck_cause``
+   * - hot-tower cause exactly with a tower that became hot, a ``HOT_CTRL``
+       write keeps the map and clears the counts, activity counts never wrap
+     - mon
+     - ``il_mon_harness`` (``hot``)
+     - smtbmc yices, k-induction
+     - unbounded (induction length 12)
+     - pass
+     - 2 min
+     - ``il_mon_hot_prop``: ``hot_cause_with_new_tower``,
+       ``hot_write_keeps_map``, ``hot_write_clears_counts``,
+       ``hot_count_never_wraps``, and for the induction
+       ``hot_count_within_window``, ``hot_window_count_bounded``,
+       ``hot_full_window_ends``, ``hot_window_end_pending``
+   * - link counters and ``LINK_STATUS`` over the bus for one link chosen by
+       the solver, link-error cause within its window, spy capture by the arm
+       and trigger rules and never while not armed, spy done cause,
+       ``SPY_STATUS``, pattern write refusal
+     - mon
+     - ``il_mon_harness`` (``unit``)
+     - smtbmc yices, k-induction
+     - unbounded (induction length 8)
+     - pass
+     - 20 s
+     - ``il_mon_prop``: ``link_counter_read``,
+       ``link_counter_clear_accepted``, ``link_status_read``,
+       ``link_error_after_release``, ``link_error_raised``,
+       ``spy_write_as_specified``, ``spy_quiet_when_frozen``,
+       ``spy_rows_in_order``, ``spy_done_cause``, ``spy_status_read``,
+       ``pattern_write_refusal``, ``pattern_read_allowed``, and for the
+       induction ``link_counts_match``, ``released_state``, ``spy_state``,
+       ``spy_reference_consistent``, ``inject_state``
+   * - ``IRQ_STATUS`` bits set by their cause and cleared only by a write of
+       one, a cause in the cycle of the write leaves the bit set, ``irq`` is
+       the OR of ``IRQ_STATUS & IRQ_ENABLE`` in the same cycle
+     - ctl
+     - ``il_ctl_harness`` (``mon`` ``irq``)
+     - abc pdr
+     - unbounded
+     - pass
+     - 7 s
+     - ``il_ctl_irq_prop``: ``irq_is_enabled_status``, ``irq_status_read``,
+       ``irq_enable_read``, ``irq_write_accepted``
 
 Alignment
 ~~~~~~~~~
@@ -1098,11 +1282,45 @@ A request written while one is pending is taken by that commit. A running
 commit clears ``COMMIT_REQUEST`` one cycle before the bank is written, so a
 request written in that cycle is a new one.
 
+Monitoring
+~~~~~~~~~~
+
+``il_mon_harness`` gives ``il_mon`` the slot as ``il_ctl`` drives it, started
+in any cycle and stopped at the end of any slot, with the test pulse free at
+every slot start. A release sends column groups 0 and 1 on consecutive
+cycles, and the next release comes at least nine cycles later. The unit bus
+follows the control unit: a request holds its address, direction, data and
+strobes until ready, drops in the cycle after ready and is low in reset. The
+region, jet, link, object and injection request inputs and the
+configuration banks are free. ``rst`` is high in the first cycle and free
+afterwards.
+
+The checkers keep references built from the unit's inputs and bus answers. A
+write takes effect in its answer cycle. A link counter steps in the cycle
+after the release, and a clearing write in that cycle leaves 1. The
+link-error cause of a release may come in the release cycle or in the five
+after it, which puts ``IRQ_STATUS.LINK_ERROR`` within t(N) + 21 to
+t(N) + 26. The spy reference counts a slot start, a test pulse or a release
+for an arming write answered in cycle c from c + 3, and starts the capture
+at the first slot start after the trigger. An arming or disarming write in
+the cycle of the last row wins, and no done cause is raised. A pattern write
+is refused while ``ENABLE`` is set and in the slot start of an injected
+crossing and the 26 cycles after it, which ends the refusal at t(N) + 28.
+``IRQ_STATUS`` is modelled at the APB port of ``il_ctl``, whose harness
+leaves every interrupt cause free.
+
+The k-induction tasks need helper assertions that compare each reference
+with the unit's own registers (``link_counts_match``, ``spy_state``,
+``inject_state``, the four hot-window helpers). They hold in the present
+design and in simulation, but a design that encodes the same behaviour
+differently would fail them. ``SPY_DATA`` contents, the pattern rows and
+their presentation, the rates and the occupancy are not in the proofs.
+
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
 The bugs below are deliberate test bugs. Each was applied to a copy of the RTL,
-never to ``rtl/``, and each was caught by the proof. Three were also run in
+never to ``rtl/``, and each was caught by the proof. Five were also run in
 simulation, where the concurrent assertion fired.
 
 .. list-table::
@@ -1130,21 +1348,72 @@ simulation, where the concurrent assertion fired.
      - shadow writes not refused while the slot runs
      - ``shadow_held_while_pending`` fails at cycle 9 (``bit0``)
      - not run
+   * - ``il_mon_counter.sv``
+     - a clearing write drops the step of its cycle
+     - ``clear_keeps_step`` fails at cycle 5 (``counters``)
+     - not run
+   * - ``il_mon_counter.sv``
+     - the count wraps at its maximum
+     - the induction of ``count_never_wraps``, ``count_steps`` and
+       ``count_stops_at_max`` fails (``counters``), the base case passes
+     - not run
+   * - ``il_ctl_regs.sv``
+     - a write of one to ``IRQ_STATUS`` wins over a cause in its cycle
+     - ``irq_is_enabled_status`` fails at cycle 7 (``irq``)
+     - ``irq_status_read`` fires in ``top_reduced/monitor_meet_irq``
+   * - ``il_ctl_regs.sv``
+     - ``irq`` follows ``IRQ_STATUS`` one cycle late
+     - ``irq_is_enabled_status`` fails at cycle 4 (``irq``)
+     - not run
+   * - ``il_mon_spy.sv``
+     - triggers count for an arming from c + 2
+     - ``spy_write_as_specified`` fails at cycle 5 (``unit``)
+     - ``spy_state`` fires in ``top_reduced/monitor_meet_spy``
+   * - ``il_mon_spy.sv``
+     - the buffer is written after done while the slot runs
+     - the induction of ``spy_quiet_when_frozen`` and
+       ``spy_write_as_specified`` fails (``unit``), the base case passes
+     - not run
+   * - ``il_mon_link.sv``
+     - crossing mismatches raise no link-error cause
+     - ``link_error_raised`` fails at cycle 7 (``unit``)
+     - not run
+   * - ``il_mon_link.sv``
+     - a write to ``LINK_BCID_COUNT`` clears ``LINK_CRC_COUNT``
+     - ``link_counts_match`` fails at cycle 5 (``unit``)
+     - not run
+   * - ``il_mon_link.sv``
+     - ``LINK_STATUS`` reads the link number as its skew
+     - ``link_status_read`` fails at cycle 3 (``unit``)
+     - not run
+   * - ``il_mon_inject.sv``
+     - pattern writes accepted while ``ENABLE`` is set
+     - ``pattern_write_refusal`` fails at cycle 6 (``unit``)
+     - not run
+   * - ``il_mon_inject.sv``
+     - pattern writes refused for 25 cycles after the slot start
+     - ``inject_state`` fails at cycle 6 (``unit``)
+     - not run
+   * - ``il_mon_rate.sv``
+     - a clearing write wins over a self-check mismatch
+     - ``selfcheck_set_by_mismatch`` fails at cycle 24 (``selfcheck``)
+     - not run
+   * - ``il_mon_hot.sv``
+     - a window of 0 still counts activity
+     - ``hot_count_within_window`` fails at cycle 5 (``hot``)
+     - not run
 
 Simulation
 ~~~~~~~~~~
 
-With ``dv/formal/props.f`` added to the build, the nine top-level tests and
-``unit/ctl`` (with ``il_ctl_prop.sv`` and ``il_ctl_prop_bind.sv``) passed
-without an assertion failure. ``props.f`` is not yet part of
-``rtl/il_l1calo_chk.f``. Both builds are clean in Verilator ``-Wall`` and slang
-with it.
+``dv/formal/props.f`` is part of ``rtl/il_l1calo_chk.f``, so every
+top-level test runs the properties of the proofs as concurrent assertions in
+both builds. The unit testbenches do not include it. Both builds are clean in
+Verilator ``-Wall`` and slang with it.
 
 Not covered
 ~~~~~~~~~~~
 
-* The readout property has no proof or checker, because the readout unit is
-  not built.
 * The alignment and commit proofs are bounded, except for the four probed bits
   of the commit proof. The latency proof is bounded.
 * The alignment proof follows links 0, 4 and 8 to 45 cycles, which covers one
