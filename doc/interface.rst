@@ -919,6 +919,15 @@ Requests that meet
 
 Counters are 32 bits and stop at 0xFFFFFFFF.
 
+An ``IRQ_STATUS`` bit is set in one cycle of a window after its cause.
+``COMMIT_DONE`` is set in one cycle from the cycle in which the shadow is
+copied to two cycles after it, and ``CZ_IGNORED`` in one cycle from the cycle
+in which the ignored crossing-zero is sampled to two cycles after it. The
+readout and monitoring causes take the windows given in `Readout`_ and
+`Monitoring`_. A write completing in cycle c clears a bit from c + 1. In
+cycle c, ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE`` as held in one of the
+cycles c − 3 to c.
+
 APB4 slave
 ~~~~~~~~~~
 
@@ -1042,8 +1051,8 @@ first cycle after it falls, so an event cut by a reset is never completed.
    * - 0x8000
      - ``RO_WATERMARK``
      - RW
-     - H 48 (bits 7:0), Lw 32 (bits 23:16)
-     - throttle marks in crossings
+     - H 3 * ``DERAND_EVENTS`` (bits 7:0), Lw 2 * ``DERAND_EVENTS`` (bits 23:16)
+     - throttle marks in crossings, 48 and 32 at reset in the full build
    * - 0x8004
      - ``RO_OCCUPANCY``
      - RO
@@ -1170,7 +1179,9 @@ trigger:
        error or crossing mismatch, after arming
 
 When slot k + 15 has been recorded, ``ARMED`` clears, ``DONE`` is set and
-``IRQ_STATUS.SPY_DONE`` is set. Writing ``SPY_CTRL`` with bit 0 clear disarms
+``IRQ_STATUS.SPY_DONE`` is set. A word of port cycle c is recorded in one
+cycle from c to c + 9, and these three change in one cycle from d to d + 9,
+where d is the port cycle of the last word of slot k + 15. Writing ``SPY_CTRL`` with bit 0 clear disarms
 the buffer and ends a capture in progress without ``DONE``. A write with bit 0
 set during a capture starts over with the new settings, and a write whose
 byte 0 is not written neither arms nor disarms the buffer. While the slot is
@@ -1317,6 +1328,10 @@ register reads back as written until the capture ends.
      - the new value applies to crossing N
    * - a ``PATTERN`` write completing in the cycle that ``ENABLE`` is cleared
      - refused, because the write that clears ``ENABLE`` completes earlier
+   * - a ``SPY_CTRL`` write that arms or disarms the buffer, completing in the
+       cycle in which the last word of a capture is recorded
+     - the write wins: ``DONE`` and ``IRQ_STATUS.SPY_DONE`` are not set by
+       that capture
 
 Errors and their outcomes
 -------------------------

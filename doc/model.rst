@@ -54,6 +54,9 @@ records.
      - test case builder, tower deposits, the top-level tests
    * - ``gen_monitor.py``
      - the monitoring tests, registered in the test table of ``gen.py``
+   * - ``gen_meet.py``
+     - the ``INJECT_CTRL``, ``INJECT_SELECT`` and ``IRQ_STATUS`` meets,
+       registered through ``gen_monitor.py``
    * - ``gen_trigger.py``
      - the cluster ET priority test, registered in the test table of ``gen.py``
    * - ``readout.py``
@@ -62,6 +65,8 @@ records.
        ``ReadoutModel``, the chip model with the readout
    * - ``gen_readout.py``
      - the readout tests, registered in the test table of ``gen.py``
+   * - ``gen_soak.py``
+     - the soak tests, registered in the test table of ``gen.py``
    * - ``selftest.py``
      - runs the self-checks in ``dv/model/tests``
 
@@ -125,8 +130,7 @@ crossings cost nothing.
 Register reads are checked only where the specification pins the value down.
 The model records, for every event, the cycles in which a register could still
 show either value (two cycles after a slot boundary or a commit, three after a
-counter increment, and 63 cycles after a crossing with a link error for
-``IRQ_STATUS.LINK_ERROR``). A generated read that falls in such a window, or a
+counter increment). A generated read that falls in such a window, or a
 stimulus that breaks the rules of the test case format, stops the generator
 with an error instead of writing a guess.
 
@@ -150,12 +154,9 @@ unit come in crossing order even where their windows overlap. A crossing is
 ordered against a write by its release at t(N) + 20. A spy word
 of port cycle c is recorded in c to c + 9, and ``SPY_STATUS``, ``SPY_CTRL``
 and ``IRQ_STATUS.SPY_DONE`` change in the nine cycles after the last word.
-The last two windows are the model's choice, because the specification gives
-no bound.
 
 Accesses to the monitoring range take at least one wait state, and
-``SPY_DATA`` and ``PATTERN`` at least two. The specification gives no upper
-bound, so the model assumes at most seven. A read is pinned down when its
+``SPY_DATA`` and ``PATTERN`` at least two, and every one at most seven. A read is pinned down when its
 register holds one value over every cycle in which it can complete, and is
 written as ``x`` otherwise. A write takes effect somewhere in the cycles after
 those in which it can complete. A blocking access counts from its first
@@ -176,8 +177,8 @@ pinned down and matters:
   its map update, except with a window of one crossing and a write that keeps
   the value,
 * an ``INJECT_CTRL`` or ``INJECT_SELECT`` write that may complete either
-  before or after t(N) of a crossing, or a ``PATTERN`` write that may be
-  refused or not,
+  before or after t(N) of a crossing (except in a case that runs both orders),
+  or a ``PATTERN`` write that may be refused or not,
 * an arming ``SPY_CTRL`` write that may complete before or after the phase 0,
   test pulse or link-error release that would trigger it (a case may instead
   name the order, so that each run checks one of the two captures), two
@@ -185,8 +186,8 @@ pinned down and matters:
   write without byte 0 while the buffer is armed,
 * a ``force_flags`` line that covers part of the flag cycles of a crossing
   with flags in that plane,
-* an ``irq`` check within six cycles of a change of ``IRQ_STATUS`` or
-  ``IRQ_ENABLE``, or within three cycles of the window of a monitoring cause.
+* an ``irq`` check that the model does not pin down (see below), except in a
+  case that places its checks in every cycle and keeps the pinned ones.
 
 The region flags of crossing N are taken to be on the region interface
 somewhere in t(N) + 20 to t(N) + 41, from the unit budget. A ``force_flags``
@@ -194,6 +195,30 @@ line that covers that span clears the plane's flags of crossing N for the rate
 counters and the self-check comparison. The object frames are not changed,
 because in self-check mode the region code is the same with any plane that
 still flags the region.
+
+Every cause of ``IRQ_STATUS`` is placed in a window of cycles, and a clearing
+write may meet it. The four monitoring causes (``LINK_ERROR``, ``SELFCHECK``,
+``SPY_DONE`` and ``HOT_TOWER``) take the windows above. ``DERAND_OVERFLOW``
+and ``WINDOW_ERROR`` of an accept at t(s) take t(s) + 1 to t(s) + 4.
+``COMMIT_DONE`` takes the copy cycle t(k) + 1 of the commit and ``CZ_IGNORED``
+the cycle of the ignored crossing-zero, each with the two cycles after it. A
+write completing at c clears a bit from
+c + 1, and a cause in that cycle leaves the bit set. A read of ``IRQ_STATUS``
+is then worked out bit by bit: a bit reads 1 when some cause can be set by the
+read and not cleared after it, and 0 when every cause can miss the read. A bit
+that can take both values is left out of the mask of the read.
+
+``irq`` follows ``IRQ_STATUS & IRQ_ENABLE`` of one of the three cycles before
+it or of the cycle itself. An ``irq`` check is
+pinned down when ``IRQ_ENABLE`` has held one value over the seven cycles up to
+it and the bits it enables give one level in each of the four cycles up to it,
+every bit worked out as for a read.
+
+An ``INJECT_CTRL`` or ``INJECT_SELECT`` write whose completion may fall on
+either side of t(N) stops the generator, unless the case runs the model twice
+with every such write placed before its slot start and then after it. The two
+runs must then give the same object frames, and each read is checked on the
+bits in which they agree (``monitor_meet_inject``, ``monitor_meet_select``).
 
 The tests start every access at least nine cycles after a monitoring access,
 so the master is always free for it.
@@ -234,14 +259,22 @@ dropped, and each record from the first fast accept until the stream drains
 as intact or lost, because the specification does not say which rows are
 overwritten.
 
-``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``, ``RO_WINDOW_ERROR_COUNT``,
-``IRQ_STATUS.DERAND_OVERFLOW`` and ``IRQ_STATUS.WINDOW_ERROR`` are not pinned
-down from t(s) to t(s) + 5 after an accept at t(s). ``RO_WATERMARK`` is read and
+``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT`` and ``RO_WINDOW_ERROR_COUNT`` are not
+pinned down from t(s) to t(s) + 5 after an accept at t(s), and the
+``IRQ_STATUS`` causes of the accept are taken bit by bit as described under
+Monitoring. ``RO_WATERMARK`` is read and
 written as a plain register. Outside a schedule, ``RO_OCCUPANCY`` and
 ``RO_THROTTLE_COUNT`` follow the stream timing, and an access to them stops
-the generator. Readout accesses
-are modelled as blocking accesses only, because their wait states are not
-specified.
+the generator. A read of the readout range may also be placed in a slot
+block. It is given one to seven wait states, as in the monitoring range, and is
+written only where its register holds one value over every cycle in which it
+can complete, so a counter is read at least six cycles after an accept.
+In-block writes to the readout range and in-block reads of ``RO_OCCUPANCY``
+and ``RO_THROTTLE_COUNT`` stop the generator. ``RO_WATERMARK`` resets to H
+3 * ``DERAND_EVENTS`` and Lw 2 * ``DERAND_EVENTS`` (48 and 32 in the full
+build, 12 and 8 in the reduced build). A beat count that ends inside the first
+event after a reset also holds every event, so ``throttle_at`` lines are
+written for each stretch between resets before the ready block.
 
 A ``LibrarySlot`` names a library crossing and a crossing number instead of
 carrying frames. ``ReadoutModel`` builds the timeline without them and then
@@ -335,7 +368,8 @@ Not yet modelled
 The timing of the readout stream beyond the two occupancy bounds, so drops,
 ``throttle``, ``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT`` where the bounds
 disagree, which rows are lost by accepts less than three slots apart, and
-in-block accesses to the readout range. ``--stim`` does not read the
+in-block writes to the readout range and in-block reads of ``RO_OCCUPANCY``
+and ``RO_THROTTLE_COUNT``. ``--stim`` does not read the
 ``force_flags`` and ``irq`` lines, so a hand-written stimulus cannot use
 them.
 
@@ -395,8 +429,12 @@ Top-level tests
        in the winning plane and in a lower one, with distinct inner sums and a
        saturated tower in one of the two (see the verification description)
    * - ``readout``, ``readout_full_occupancy``, ``readout_orbit``,
-       ``readout_links``, ``readout_resync``, ``readout_reset``
+       ``readout_links``, ``readout_resync``, ``readout_reset``,
+       ``readout_reset_access``
      - the readout, listed with the testbench tests
+   * - ``soak``, ``soak_short``
+     - a working day of traffic shifts, retunes, link faults, accepts,
+       monitoring and a restart, listed with the testbench tests
 
 Every test ends with ``CTRL.RESTART`` and six drain slots, so that the slot has
 stopped before the final idle cycles and every crossing has its slot block.

@@ -17,7 +17,12 @@ COUNTER_MAX = 0xFFFF_FFFF
 # cycles after an event during which a read of the affected register is not pinned down
 SETTLE = 2
 COUNT_SETTLE = 3
-LINK_ERROR_SETTLE = geo.LATENCY + geo.PHASES
+
+# windows of IRQ_STATUS causes, which the monitor takes bit by bit instead
+IRQ_CAUSES = ("IRQ_STATUS is set", "IRQ_STATUS follows an accept")
+
+# RO_OCCUPANCY and RO_THROTTLE_COUNT follow the stream, so their reads must be blocking
+OPEN_READOUT = (0x8004, 0x8014)
 
 
 class ModelError(Exception):
@@ -92,14 +97,20 @@ class Timeline:
                 for link, phase, sof, word in item.junk:
                     junk.append((start + phase, link, sof, word))
                 for access in item.apb:
-                    if regs.region_of(access.addr) == "readout":
-                        raise StimulusError("in-block accesses to the readout range are not "
+                    readout = regs.region_of(access.addr) == "readout"
+                    if readout and access.write:
+                        raise StimulusError("in-block writes to the readout range are not "
                                             "modelled (their wait states are free)")
                     if unsure and start + access.phase < bfm_free:
                         raise StimulusError(f"block {len(self.block_start) - 1}: an access "
-                                            "queues behind a monitoring access")
+                                            "queues behind a monitoring or readout access")
                     access.setup = max(start + access.phase, bfm_free)
                     bfm_free = monitor.place(access)
+                    if readout:
+                        # one to seven wait states, and the read must hold over all of them
+                        access.access = access.setup + 2
+                        access.latest = access.setup + 1 + monitor.MAX_WAITS
+                        bfm_free = access.latest + 1
                     unsure = access.latest > access.access
                     self.accesses.append(access)
                 cycle += geo.PHASES
@@ -176,6 +187,7 @@ class Control:
         self.checks = []
         self.irq_reads = []
         self.irq_clears = []
+        self.irq_causes = []
         self.mon_accesses = []
         self.watch = set()
         self.snapshots = {}
@@ -212,9 +224,13 @@ class Control:
         self.counter[address] = min(self.counter[address] + 1, COUNTER_MAX)
         self.unsettle(address, cycle, cycle + settle, f"{regs.name(address)} increments")
 
-    def raise_irq(self, bits, cycle):
+    def raise_irq(self, bits, cycle, first=0, last=COUNT_SETTLE - 1, settle=COUNT_SETTLE,
+                  reason="IRQ_STATUS is set"):
+        # the cause is set in one cycle of cycle + first to cycle + last, and the monitor
+        # works out every read and irq check from it, clearing writes that meet it included
         self.irq_status |= bits
-        self.unsettle(regs.IRQ_STATUS, cycle, cycle + COUNT_SETTLE, "IRQ_STATUS is set")
+        self.irq_causes.append((bits, cycle + first, cycle + last))
+        self.unsettle(regs.IRQ_STATUS, cycle, cycle + settle, reason)
 
     def run(self):
         timeline = self.timeline
@@ -416,6 +432,9 @@ class Control:
             self.mon_accesses.append(access)
             return
         self.checks.append((cycle, address, access))
+        if access.latest > access.access and address in OPEN_READOUT:
+            raise StimulusError(f"cycle {cycle}: an in-block read of {regs.name(address)} is "
+                                "not modelled")
         if not access.write:
             data, err = self.read_value(cycle, address)
             if address == regs.IRQ_STATUS:
@@ -489,7 +508,9 @@ class Control:
             if access.write and address not in regs.COUNTERS and address != regs.IRQ_STATUS:
                 continue
             for first, last, reason in windows.get(address, ()):
-                if first <= cycle < last:
+                if address == regs.IRQ_STATUS and reason in IRQ_CAUSES:
+                    continue
+                if first <= access.latest and cycle < last:
                     raise StimulusError(f"{kind} of {regs.name(address)} at cycle {cycle} falls "
                                         f"in cycles {first}..{last - 1} where it is not pinned "
                                         f"down ({reason})")
@@ -621,23 +642,18 @@ class Model:
         return self
 
     def fill_irq_reads(self):
+        # the monitoring causes, LINK_ERROR included, are placed in their windows by the
+        # monitor, which also takes the clearing writes that meet them
         control = self.control
-        events = []
-        windows = []
-        for crossing in self.crossings:
-            if np.isin(crossing.status, (geo.STATUS_CRC, geo.STATUS_BCID)).any():
-                events.append(crossing.cycle)
-                windows.append((regs.IRQ_STATUS, crossing.cycle,
-                                crossing.cycle + LINK_ERROR_SETTLE, "link error of a crossing"))
-        control.check_windows(windows)
-        resets = [first for first, _ in self.timeline.resets]
+        control.check_windows()
         for cycle, access, value in control.irq_reads:
-            clears = [at for at, bits in control.irq_clears
-                      if bits & regs.IRQ_LINK_ERROR and at < cycle]
-            floor = max(clears + [first for first in resets if first < cycle], default=-1)
-            if any(floor < event < cycle for event in events):
-                value |= regs.IRQ_LINK_ERROR
-            expect(access, self.monitor.irq_status(cycle, value), None)
+            value = self.monitor.irq_status(cycle, value)
+            if isinstance(value, monitor.Masked) and access.data not in (None, DONT_CARE):
+                if access.data & value.mask != value.data:
+                    raise ModelError(f"read of IRQ_STATUS at cycle {cycle}: the case expects "
+                                     f"{access.data:x}, the model gives {value:x}")
+                continue
+            expect(access, value, None)
 
     def obj_lines(self):
         lines = []

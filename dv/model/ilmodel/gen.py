@@ -14,6 +14,7 @@ from .chip import Model
 from .gen_power import power_tests
 from .gen_monitor import MONITOR_TESTS
 from .gen_readout import READOUT_TESTS
+from .gen_soak import SOAK_TESTS
 from .gen_trigger import TRIGGER_TESTS
 from .stim import Frame, parse
 
@@ -904,6 +905,7 @@ TESTS.update(READOUT_TESTS)
 TESTS.update(MONITOR_TESTS)
 TESTS.update(TRIGGER_TESTS)
 TESTS.update(power_tests(menu_settings))
+TESTS.update(SOAK_TESTS)
 
 
 def main(argv=None):

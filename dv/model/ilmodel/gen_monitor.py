@@ -1121,3 +1121,7 @@ def monitor_small():
     case.run()
     case.notes.append(case.model.monitor.note())
     return case
+
+
+# the meets of INJECT_CTRL and IRQ_STATUS register themselves here
+from . import gen_meet  # noqa: E402,F401

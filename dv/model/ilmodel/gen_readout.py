@@ -10,7 +10,7 @@ from .case import ALL_LINKS, Case
 from .chip import ModelError
 from .readout import (RO_ACCEPT_COUNT, RO_DROP_COUNT, RO_OCCUPANCY, RO_THROTTLE_COUNT,
                       RO_WATERMARK, RO_WINDOW_ERROR_COUNT, Library, LibrarySlot, Readout,
-                      ReadoutModel, Ready, render)
+                      ReadoutModel, Ready, render, watermark_reset)
 
 READOUT_TESTS = {}
 
@@ -436,6 +436,47 @@ def readout_reset():
     return case
 
 
+@test
+def readout_reset_access():
+    from . import gen
+
+    # the first event is cut after `beats` beats with three more held behind it, and the stream
+    # is free again from the second block after the reset
+    full = geo.CURRENT is geo.FULL
+    latency, window, beats = (10, 3, 10) if full else (4, 1, 5)
+    case = ReadoutCase("readout_reset_access", 111, Ready("always", 62, beats))
+    rng = case.rng
+    settings = gen.menu_settings(rng)
+    settings[regs.READOUT] = readout_value(latency, window)
+    case.start(settings)
+    written = marks(2 * window, window)
+    case.stim.write(RO_WATERMARK, written)
+    case.stim.read(RO_WATERMARK, written, 0)
+    plan = Plan(case, rng)
+    plan.crossing(fc=1, comment="crossing-zero")
+    plan.run_to(25, accept_every=3, first=15)
+    plan.run_to(60)
+    case.stim.reset(5)
+    case.notes.append(f"reset with the stream stalled after {beats} beats of the first of four "
+                      f"events, throttle high with marks H {2 * window} and Lw {window}")
+
+    # crossing-zero, accept and a readout read in the first cycle after reset, then the
+    # counters of that accept once they have settled
+    plan.count = 0
+    slot = plan.crossing(fc=1 | ACCEPT, comment="first cycle after reset")
+    case.apb_read(slot, 0, RO_WATERMARK, watermark_reset(), 0)
+    slot = plan.crossing()
+    case.apb_read(slot, 0, RO_ACCEPT_COUNT, 1, 0)
+    slot = plan.crossing()
+    case.apb_read(slot, 0, RO_WINDOW_ERROR_COUNT, 1, 0)
+    slot = plan.crossing()
+    case.apb_read(slot, 0, RO_DROP_COUNT, 0, 0)
+    plan.commit(latency, window)
+    plan.run_to(40, accept_every=4, first=16)
+    case.close(gen.moderate(rng), accepts=plan.accepts)
+    return case
+
+
 # stream held and released at known blocks
 
 def blocks(case):
@@ -477,6 +518,8 @@ def release(case, accepts, comment):
 def readout_throttle():
     from . import gen
 
+    if geo.CURRENT is not geo.FULL:
+        return throttle_reduced()
     case = ReadoutCase("readout_throttle", 107, Ready("always", 0, 0, scheduled=True))
     rng = case.rng
     settings = gen.menu_settings(rng)
@@ -531,6 +574,77 @@ def readout_throttle():
     case.notes.append("stream held from the start, 64 crossings held with drops, marks moved "
                       "while waiting, then marks H 6 and Lw 3 at W 1 with the stream held "
                       "again")
+    return case
+
+
+def throttle_reduced():
+    """The reduced build, where only L 4 and W 1 read a window and every event counts one
+    crossing, with the marks at their reset values of 12 and 8."""
+    from . import gen
+
+    case = ReadoutCase("readout_throttle", 107, Ready("always", 0, 0, scheduled=True))
+    rng = case.rng
+    settings = gen.menu_settings(rng)
+    settings[regs.READOUT] = readout_value(4, 1)
+    case.start(settings)
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    plan = Plan(case, rng)
+    capacity = 4 * geo.DERAND_EVENTS
+    high, low = watermark_reset() & 0xFF, watermark_reset() >> 16
+
+    # stream held from the start, throttle rises with the accept that makes 12 crossings, and
+    # a window error fills the last place between the 15th kept accept and a drop
+    accepts = set(range(6, 6 + 3 * (capacity - 1), 3)) | {54, 60, 66}
+    commits = {50: (3, 1), 56: (4, 1)}
+    while plan.count < 70:
+        if plan.count in commits:
+            plan.commit(*commits[plan.count])
+            continue
+        fc = (1 if plan.count == 0 else 0) | (ACCEPT if plan.count in accepts else 0)
+        plan.crossing(fc=fc, comment="crossing-zero" if fc & 1 else "")
+    stop_slot(case, rng)
+    waiting_blocks(case, 2, "waiting, stream held")
+    for address in (RO_OCCUPANCY, RO_THROTTLE_COUNT, RO_ACCEPT_COUNT, RO_DROP_COUNT,
+                    RO_WINDOW_ERROR_COUNT, RO_WATERMARK, regs.IRQ_STATUS):
+        case.stim.read(address)
+    case.stim.write(RO_THROTTLE_COUNT, 0)
+    case.stim.read(RO_THROTTLE_COUNT)
+    waiting_blocks(case, 2, "waiting, stream held")
+    release(case, plan.accepts, "waiting, stream released")
+    for address in (RO_OCCUPANCY, RO_THROTTLE_COUNT):
+        case.stim.read(address)
+
+    # only H written, so Lw keeps its reset value: throttle falls with 8 crossings held when H
+    # moves above them and holds with 9
+    case.readout.ready.holds = ((blocks(case), None),)
+    plan.count = 0
+    accepts = set(range(6, 6 + 3 * low, 3))
+    while plan.count < 6 + 3 * low:
+        fc = (1 if plan.count == 0 else 0) | (ACCEPT if plan.count in accepts else 0)
+        plan.crossing(fc=fc, comment="crossing-zero" if fc & 1 else "")
+    stop_slot(case, rng)
+    waiting_blocks(case, 2, f"waiting, {low} crossings held")
+    for mark in (low, low + 1, low):
+        case.stim.write(RO_WATERMARK, mark, 0x1)
+        case.stim.read(RO_WATERMARK)
+        waiting_blocks(case, 2, f"H {mark} written alone")
+    plan.count = 0
+    while plan.count < 12:
+        fc = (1 if plan.count == 0 else 0) | (ACCEPT if plan.count == 6 else 0)
+        plan.crossing(fc=fc, comment="crossing-zero" if fc & 1 else "")
+    stop_slot(case, rng)
+    waiting_blocks(case, 2, f"waiting, {low + 1} crossings held")
+    case.stim.write(RO_WATERMARK, low + 2, 0x1)
+    case.stim.read(RO_WATERMARK)
+    waiting_blocks(case, 2, f"H {low + 2} written alone")
+    case.stim.read(RO_OCCUPANCY)
+    release(case, [1] * (len(accepts) + 1), "waiting, stream released")
+    for address in (RO_OCCUPANCY, RO_THROTTLE_COUNT, RO_WATERMARK):
+        case.stim.read(address)
+    case.stim.end(24)
+    case.notes.append(f"reduced build, marks H {high} and Lw {low} from reset, stream held from "
+                      f"the start with {capacity} crossings held and drops, released, then "
+                      f"{low} and {low + 1} crossings held with only H written")
     return case
 
 

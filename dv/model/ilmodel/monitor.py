@@ -1,3 +1,5 @@
+import bisect
+
 import numpy as np
 
 from . import geometry as geo
@@ -36,8 +38,7 @@ INJECT_ENABLE = 1 << 0
 INJECT_EVERY = 1 << 1
 TEST_PULSE = 1 << 3
 
-# the specification gives no upper bound on the wait states of a monitoring access, so the
-# cases assume at most MAX_WAITS. A read is pinned down only when its register holds one value
+# a monitoring access takes at most MAX_WAITS wait states. A read is pinned down only when its register holds one value
 # in every cycle in which it can complete.
 MAX_WAITS = 7
 
@@ -55,12 +56,14 @@ FLAGS_FIRST, FLAGS_LAST = 20, 41
 # port cycle, and DONE as set within a slot of the last word.
 SPY_SETTLE = geo.PHASES
 
-# irq is registered from IRQ_STATUS and IRQ_ENABLE, which follow a control event within the
-# model's settle window, so an irq check needs both constant for twice this many cycles
+# irq may show IRQ_STATUS & IRQ_ENABLE of any of the IRQ_LAG cycles before it, so
+# IRQ_ENABLE must hold for twice as long.
 IRQ_LAG = 3
 
 
 IRQ_BITS = (regs.IRQ_LINK_ERROR, regs.IRQ_SELFCHECK, regs.IRQ_SPY_DONE, regs.IRQ_HOT_TOWER)
+CONTROL_IRQ_BITS = (regs.IRQ_COMMIT_DONE, regs.IRQ_CZ_IGNORED, regs.IRQ_DERAND_OVERFLOW,
+                    regs.IRQ_WINDOW_ERROR)
 
 
 def link_crc_count(link):
@@ -200,6 +203,8 @@ class Stimulus(stim.Stimulus):
             for phase, plane, cycles in getattr(item, "flag_forces", ()):
                 lines.append(f"force_flags {phase} {plane} {cycles}")
             for check in getattr(item, "irq_checks", ()):
+                if check[1] is None and check[2]:
+                    continue
                 if check[1] is None:
                     raise StimulusError("an irq check was left unfilled")
                 lines.append(f"irq {check[0]} {check[1]}")
@@ -212,10 +217,11 @@ def force_flags(slot, phase, plane, cycles):
     slot.flag_forces.append((phase, plane, cycles))
 
 
-def check_irq(slot, phase, value=None):
+def check_irq(slot, phase, value=None, optional=False):
+    """An irq check. An optional one is dropped where the model does not pin irq down."""
     if not hasattr(slot, "irq_checks"):
         slot.irq_checks = []
-    slot.irq_checks.append([phase, value])
+    slot.irq_checks.append([phase, value, optional])
 
 
 class Masked:
@@ -415,6 +421,12 @@ class Monitor:
                               for lag in range(2 * IRQ_LAG + 1)}
         self.control.snapshots = {}
         self.resets = [first for first, _ in self.timeline.resets]
+        # "early" or "late" places every INJECT_CTRL and INJECT_SELECT write whose completion
+        # may fall on either side of a slot start, which otherwise stops the generator
+        self.inject_order = getattr(model, "inject_order", None)
+        self.irq_reads = {"checked": 0, "masked": 0}
+        self.irq_pins = {"pinned": 0, "open": 0}
+        self.control_causes = None
 
     # register values
 
@@ -458,7 +470,7 @@ class Monitor:
 
     def inject(self):
         writes = [access for access in self.control.mon_accesses if access.write]
-        items = [(access.latest, 0, access) for access in writes]
+        items = [(self.inject_completion(access), 0, access) for access in writes]
         items += [(crossing.cycle, 1, crossing) for crossing in self.model.crossings]
         items += [(reset, -1, None) for reset in self.resets]
         items.sort(key=lambda item: (item[0], item[1]))
@@ -472,7 +484,7 @@ class Monitor:
                 self.inject_write(state, item)
                 continue
             crossing = item
-            for access in writes:
+            for access in writes if self.inject_order is None else ():
                 if access.access <= crossing.cycle < access.latest and (
                         access.addr & 0xFFFC) in (INJECT_CTRL, inject_select(0), inject_select(1)):
                     raise StimulusError(f"the write of {name(access.addr)} completing in cycles "
@@ -497,6 +509,12 @@ class Monitor:
             state["last"] = crossing.cycle
             injected_cycles.append(crossing.cycle)
         self.injected = injected_cycles
+
+    def inject_completion(self, access):
+        if self.inject_order == "early" and (access.addr & 0xFFFC) in (
+                INJECT_CTRL, inject_select(0), inject_select(1)):
+            return access.access
+        return access.latest
 
     def inject_reset(self):
         return {"ctrl": 0, "select": np.zeros(geo.LINKS, dtype=bool),
@@ -621,7 +639,7 @@ class Monitor:
             if not access.write:
                 self.read(access)
         for cycle, check in self.checks:
-            check[1] = self.irq_pin(cycle, check[1])
+            check[1] = self.irq_pin(cycle, check[1], check[2])
 
     def reset(self, cycle):
         for address, history in self.histories.items():
@@ -933,7 +951,8 @@ class Monitor:
     def irq_branch(self, events, bit, cycle, lag):
         floor = max([first for first in self.resets if first <= cycle], default=-1)
         clears = [at for at, bits in self.control.irq_clears if bits & bit and at < cycle]
-        floor = max(clears + [floor])
+        # a clear completing at cycle c holds from c + 1, so a cause set at c is cleared
+        floor = max([at + 1 for at in clears] + [floor])
         certain = possible = False
         for first, last, *maybe in events:
             if first >= floor and last + lag < cycle and maybe in ([], [True]):
@@ -944,33 +963,110 @@ class Monitor:
             return 1
         return None if possible else 0
 
-    def irq_status(self, cycle, value):
-        """IRQ_STATUS as read at cycle, with the monitoring causes added, or x."""
-        for bit in (regs.IRQ_SELFCHECK, regs.IRQ_SPY_DONE, regs.IRQ_HOT_TOWER):
-            state = self.irq_bit(bit, cycle)
-            if state is None:
-                return DONT_CARE
-            value |= bit * state
-        return value
+    def irq_read_bit(self, events, bit, cycle):
+        """Values of one bit that a read of IRQ_STATUS completing at cycle can give.
 
-    def irq_pin(self, cycle, given):
+        A cause sets the bit in one cycle of its window, a clearing write completing at c
+        clears it from c + 1, and a read in the cycle of the set may see either value. A clear
+        and a set in one cycle leave the bit set. Each cause is taken on its own, so a bit is
+        1 if one cause can survive to the read and 0 if every cause can miss it. Only the last
+        clear or reset up to the read matters."""
+        kills = self.irq_kills(bit)
+        index = bisect.bisect_right(kills, cycle)
+        kill = kills[index - 1] if index else None
+        firsts, ordered, span = self.irq_order(events)
+        found = set()
+        missed = True
+        for position in range(bisect.bisect_right(firsts, cycle) - 1, -1, -1):
+            first, last, *maybe = ordered[position]
+            if kill is not None and first < kill - span:
+                break
+            if kill is None or last >= kill:
+                found.add(1)
+            if maybe in ([], [True]) and last < cycle and (kill is None or first >= kill):
+                missed = False
+            if 1 in found and not missed:
+                break
+        if missed:
+            found.add(0)
+        return found
+
+    def irq_kills(self, bit):
+        """Sorted cycles from which a clearing write or a reset has cleared the bit."""
+        cache = self.__dict__.setdefault("kill_cache", {})
+        if bit not in cache:
+            cache[bit] = sorted([at + 1 for at, bits in self.control.irq_clears if bits & bit]
+                                + self.resets)
+        return cache[bit]
+
+    def irq_order(self, events):
+        """Causes sorted by their first cycle, with the longest window, taken once per list."""
+        cache = self.__dict__.setdefault("order_cache", {})
+        key = id(events)
+        if key not in cache or cache[key][0] is not events:
+            ordered = sorted(events, key=lambda event: event[0])
+            span = max((event[1] - event[0] for event in ordered), default=0)
+            cache[key] = (events, [event[0] for event in ordered], ordered, span)
+        return cache[key][1:]
+
+    def control_irq_events(self):
+        """Causes of the control and readout bits, each cut at a reset that follows it."""
+        if self.control_causes is None:
+            self.control_causes = {bit: [] for bit in CONTROL_IRQ_BITS}
+            for bits, first, last in self.control.irq_causes:
+                window = self.cut_at(first - 1, first, last)
+                for bit in CONTROL_IRQ_BITS:
+                    if bits & bit and window:
+                        self.control_causes[bit].append(window)
+        return self.control_causes
+
+    def irq_values(self, cycle):
+        """Values of each bit of IRQ_STATUS that a read completing at cycle can give."""
+        causes = self.control_irq_events()
+        values = {bit: self.irq_read_bit(causes[bit], bit, cycle) for bit in CONTROL_IRQ_BITS}
+        for bit in IRQ_BITS:
+            values[bit] = set().union(*(self.irq_read_bit(branch[1][bit], bit, cycle)
+                                        for branch in self.branches))
+        return values
+
+    def irq_status(self, cycle, value):
+        """IRQ_STATUS as read at cycle, masked on the bits that the timing leaves open. The
+        control unit gives its value without the meets, so its bits are worked out again."""
+        values = {0}
+        for bit, found in self.irq_values(cycle).items():
+            values = {old | bit * state for old in values for state in found}
+        if len(values) == 1:
+            self.irq_reads["checked"] += 1
+            return values.pop()
+        self.irq_reads["masked"] += 1
+        return Masked(values)
+
+    def irq_pin(self, cycle, given, optional=False):
+        """irq at cycle, which follows IRQ_STATUS & IRQ_ENABLE of one of the IRQ_LAG cycles
+        before it or of the cycle itself, or None for an optional check it does not pin down."""
         seen = {self.control.snapshots.get(cycle - lag) for lag in range(2 * IRQ_LAG + 1)}
         if None in seen:
             raise StimulusError(f"irq check at cycle {cycle} inside a reset")
-        pending = {status & enable for status, enable in seen}
         enable = {enable for _, enable in seen}
-        if len(pending) > 1 or len(enable) > 1:
+        result = None
+        if len(enable) == 1:
+            enable = enable.pop()
+            levels = set()
+            for lag in range(IRQ_LAG + 1):
+                values = self.irq_values(cycle - lag)
+                if any(1 in found for bit, found in values.items() if bit & enable):
+                    levels.add(1)
+                if all(0 in found for bit, found in values.items() if bit & enable):
+                    levels.add(0)
+            if len(levels) == 1:
+                result = levels.pop()
+        if result is None:
+            if optional:
+                self.irq_pins["open"] += 1
+                return None
             raise StimulusError(f"irq check at cycle {cycle} near a change of IRQ_STATUS or "
                                 "IRQ_ENABLE")
-        value = pending.pop()
-        enable = enable.pop()
-        for bit in self.irq_events:
-            state = self.irq_bit(bit, cycle, IRQ_LAG)
-            if state is None:
-                raise StimulusError(f"irq check at cycle {cycle} near a change of "
-                                    f"IRQ_STATUS bit {bit.bit_length() - 1}")
-            value |= bit * state & enable
-        result = int(value != 0)
+        self.irq_pins["pinned"] += 1
         if given is not None and given != result:
             raise StimulusError(f"irq check at cycle {cycle}: the case expects {given}, the "
                                 f"model gives {result}")

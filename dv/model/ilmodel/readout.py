@@ -32,7 +32,6 @@ RO_WINDOW_ERROR_COUNT = 0x8010
 RO_THROTTLE_COUNT = 0x8014
 
 WATERMARK_MASK = 0x00FF_00FF
-WATERMARK_RESET = 32 << 16 | 48
 COUNTERS = (RO_ACCEPT_COUNT, RO_DROP_COUNT, RO_WINDOW_ERROR_COUNT)
 NAMES = {
     RO_WATERMARK: "RO_WATERMARK", RO_OCCUPANCY: "RO_OCCUPANCY",
@@ -40,9 +39,16 @@ NAMES = {
     RO_WINDOW_ERROR_COUNT: "RO_WINDOW_ERROR_COUNT", RO_THROTTLE_COUNT: "RO_THROTTLE_COUNT",
 }
 
+
+def watermark_reset():
+    """Reset value of RO_WATERMARK, H of 3 * DERAND_EVENTS and Lw of 2 * DERAND_EVENTS."""
+    return 2 * geo.DERAND_EVENTS << 16 | 3 * geo.DERAND_EVENTS
+
+
 # the counters and interrupt causes of an accept at t(s) change in one cycle of t(s) + 1 to
 # t(s) + 4, and a read in the cycle of the change may see either value
 ACCEPT_SETTLE = 6
+ACCEPT_FIRST, ACCEPT_LAST = 1, 4
 
 
 @dataclass
@@ -96,7 +102,7 @@ class Readout:
         self.reset_number = 0
         self.schedule = None
         self.kept = []
-        self.mark_changes = [(0, WATERMARK_RESET)]
+        self.mark_changes = [(0, watermark_reset())]
         self.throttle_clears = [0]
         self.late_reads = []
         self.lossy_until = -1
@@ -123,7 +129,7 @@ class Readout:
         self.drop_pending = False
         self.last_accept = None
         self.counter = {address: 0 for address in COUNTERS}
-        self.watermark = WATERMARK_RESET
+        self.watermark = watermark_reset()
 
     def sync(self, cycle):
         """Start over after every reset that began before this cycle, and learn the new slots."""
@@ -253,9 +259,8 @@ class Readout:
                               f"{NAMES[address]} follows an accept")
 
     def raise_irq(self, bit, cycle):
-        self.control.irq_status |= bit
-        self.control.unsettle(regs.IRQ_STATUS, cycle, cycle + ACCEPT_SETTLE,
-                              "IRQ_STATUS follows an accept")
+        self.control.raise_irq(bit, cycle, ACCEPT_FIRST, ACCEPT_LAST, ACCEPT_SETTLE,
+                               "IRQ_STATUS follows an accept")
 
     # registers
 
@@ -451,19 +456,35 @@ class Readout:
 
     def throttle_lines(self):
         """throttle at phase 0 while the stream is held: the occupancy only grows, so throttle
-        is low until the accept that reaches the high mark and high from two cycles later."""
-        if self.ready.beats or not self.ready.block:
+        is low until the accept that reaches the high mark and high from two cycles later. A
+        stream whose beat count ends inside the first event of a reset also holds every event,
+        and each stretch between resets is taken on its own."""
+        if not self.ready.block:
             return []
         resets = [(first, last) for first, last in self.timeline.resets
                   if first < self.ready_cycle]
-        begin = resets[-1][1] if resets else 0
-        high_from = self.high_from.get(len(resets), self.ready_cycle + 1)
-        ranges = {}
-        for block, start in enumerate(self.timeline.block_start):
-            if begin <= start <= self.ready_cycle:
-                ranges.setdefault(int(start >= high_from), []).append(block)
-        return [f"throttle_at {blocks[0]} {blocks[-1]} {value}"
-                for value, blocks in sorted(ranges.items())]
+        begins = [0] + [last for _, last in resets]
+        ends = [first for first, _ in resets] + [self.ready_cycle + 1]
+        sent = self.sent()
+        budget = self.ready.beats
+        runs = []
+        for number, (begin, end) in enumerate(zip(begins, ends)):
+            group = [event for event in sent if event.reset == number]
+            if group:
+                held = budget < len(group[0].beats)
+                budget -= min(budget, sum(len(event.beats) for event in group))
+                if not held:
+                    continue
+            high_from = self.high_from.get(number, end)
+            for block, start in enumerate(self.timeline.block_start):
+                if not begin <= start < end:
+                    continue
+                value = int(start >= high_from)
+                if runs and runs[-1][2] == value and runs[-1][1] == block - 1:
+                    runs[-1][1] = block
+                else:
+                    runs.append([block, block, value])
+        return [f"throttle_at {first} {last} {value}" for first, last, value in runs]
 
     def summary(self):
         sent = self.sent()

@@ -3,8 +3,8 @@ import numpy as np
 from ilmodel import geometry as geo
 from ilmodel import regs, traffic
 from ilmodel.gen_readout import ACCEPT, ReadoutCase, readout_value
-from ilmodel.readout import (RO_DROP_COUNT, RO_OCCUPANCY, RO_THROTTLE_COUNT, Library, Ready,
-                             lost_beats, record_beats)
+from ilmodel.readout import (RO_ACCEPT_COUNT, RO_DROP_COUNT, RO_OCCUPANCY, RO_THROTTLE_COUNT,
+                             RO_WATERMARK, Library, Ready, lost_beats, record_beats)
 from ilmodel.stim import StimulusError
 
 
@@ -193,3 +193,44 @@ def check_reduced_record_layout():
     assert len(beats) == 8 and beats[0] & 0x1FF == 1
     assert beats[1] == 2 << 24 and beats[2] == 0
     assert beats[3:7] == [1 << 3, 0, 0, 0] and beats[7] == 0x0105
+
+
+def check_watermark_reset_per_build():
+    values = {}
+    for build in (geo.FULL, geo.REDUCED):
+        geo.use(build)
+        try:
+            case = readout_case(100, 1)
+            read = case.stim.read(RO_WATERMARK)
+            case.stim.end(24)
+            case.run()
+            values[build.name] = read.data
+        finally:
+            geo.use(geo.FULL)
+    assert values == {"full": 32 << 16 | 48, "reduced": 8 << 16 | 12}
+
+
+def check_readout_read_in_block():
+    raw = traffic.empty()
+    case = readout_case(100, 1)
+    slot = case.slot(raw, fc=1 | ACCEPT)
+    mark = case.apb_read(slot, 0, RO_WATERMARK)
+    slot = case.slot(raw)
+    count = case.apb_read(slot, 0, RO_ACCEPT_COUNT)
+    case.close(raw, accepts=[1])
+    case.run()
+    # one to seven wait states, so the read may complete from t(0) + 2 to t(0) + 8
+    assert (mark.access, mark.latest) == (mark.setup + 2, mark.setup + 8)
+    assert mark.data == 32 << 16 | 48 and count.data == 1
+
+    # the same counter read in the block of the accept may see it before or after
+    case = readout_case(100, 1)
+    slot = case.slot(raw, fc=1 | ACCEPT)
+    case.apb_read(slot, 0, RO_ACCEPT_COUNT)
+    case.close(raw, accepts=[1])
+    try:
+        case.run()
+    except StimulusError:
+        pass
+    else:
+        raise AssertionError("a read that may meet the accept count was written")

@@ -154,8 +154,11 @@ check that does not yet pass. Tests that fail are listed with their reasons in
 - Some registers still have no usable load enable and so no clock gate: small
   groups in il_mon, 64 flip-flops of il_ro_buf in groups below eight (sequencer
   states, row and crossing counters, and the output queue head, which synthesis
-  moves into the read port of its array), 109 of il_ctl (among them the 32-bit
-  APB read data register, cleared in every cycle) and 153 of il_out_fmt (128 of
+  moves into the read port of its array), 27 of il_ctl (the slot phase,
+  running, stop and fast-command sample registers, which change in every cycle
+  of a running slot, groups below eight in the commit sequencer and the
+  restart drain, and the four bits of the second link-mask word) and 153 of
+  il_out_fmt (128 of
   them `obj_data`, which changes in every cycle of a frame). Figures from `make
   synth BLOCK=il_<unit>`.
 - In il_lnk_rx the valid, start-of-frame, state and position registers (eight
@@ -197,7 +200,13 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   same property in the bound checker during simulation. The proof replaces
   the RAM clock gate with an ungated stand-in.
 - The other proofs are mostly bounded (depths in `doc/verification.rst`), and
-  the CRC is left out of the alignment proof. No proof covers il_mon.
+  the CRC is left out of the alignment proof. The il_mon proofs (`mon`) are
+  unbounded, but the `counters`, `hot` and `unit` tasks prove by k-induction
+  with helper assertions that compare their references with the unit's own
+  registers, so a change of the unit's state encoding needs new helpers even
+  where the behaviour is kept. The `unit` task follows one link chosen by the
+  solver. The `SPY_DATA` contents, the pattern rows and the injection
+  selection, the rates and `OCCUPANCY` have no proof.
 - `throttle`, `RO_OCCUPANCY`, `RO_THROTTLE_COUNT` and drops after a mid-run
   release are checked at the top level (`readout_throttle`,
   `readout_midrun`) only where the model pins them down, with the stream held
@@ -210,18 +219,41 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   accepts each such record intact or lost, and each event whose drop depends
   on the stream timing present or absent (with seed 1, 21 of 120 such records
   were lost and 8 of 19 such events dropped).
-- A monitoring meet is checked at the top level by sweeping the write across
-  the window of its change (`monitor_meet`, `monitor_meet_spy`), because the
-  specification gives each change as a window of cycles and accesses take up
-  to seven wait states. Each read accepts the value of either order, so a
-  wrong winner on a single bit cannot be seen. The `INJECT_CTRL` and
-  `IRQ_STATUS` meets are tested in `tb_mon` only.
-- A counter stopping at 0xFFFFFFFF is tested only for `LINK_CRC_COUNT[0]` in
-  `tb_mon`. Every counter clears on read and the specification has no preset,
-  and the fastest counter needs about 67 million crossings to saturate.
-- The reset values of the throttle marks (48 and 32) lie above the reduced
-  build's 16-crossing derandomizer, so `throttle` never rises there at reset
-  values. The specification does not scale them with `DERAND_EVENTS`.
+- A meet of a register access with a change by the chip is checked at the
+  top level by sweeping the access one cycle at a time across the window of
+  the change (`monitor_meet`, `monitor_meet_spy`, `monitor_meet_inject`,
+  `monitor_meet_select`, `monitor_meet_irq`, `monitor_meet_irq_mon`,
+  `monitor_meet_irq_ctl`, `monitor_meet_irq_ro`), because the specification
+  gives each change as a window of cycles and a monitoring access one to seven
+  wait states. A read is exact where the order is pinned, and is compared only
+  on the bits that both orders agree on elsewhere. Every `IRQ_STATUS` cause is
+  swept against a clear of its own bit and of another bit, and a clear of one
+  bit meeting a cause of another is checked exactly. The readout causes are
+  swept against `CZ_IGNORED` rather than against each other. A wrong winner at
+  the meet cycle itself cannot be seen for the same `IRQ_STATUS` bit, for
+  counters or `SELFCHECK_STATUS`, or for `INJECT_CTRL` and `INJECT_SELECT` at
+  t(N). `irq` is checked in every cycle that the model pins down in
+  `monitor_meet_irq_mon`, `monitor_meet_irq_ctl` and `monitor_meet_irq_ro`,
+  and not in `monitor_meet_irq`.
+- A counter stopping at 0xFFFFFFFF is proved for the 31 counters of il_mon in
+  the reduced build (`make formal`, proof `mon`, task `counters`) and
+  simulated only for `LINK_CRC_COUNT[0]` in `tb_mon`. The counters of il_ctl and il_ro_buf have
+  neither a proof nor a simulation of it, because every counter clears on
+  read, the specification has no preset, and the fastest counter needs about
+  67 million crossings to saturate.
+- In `readout_reset_access` the read in the first cycle after reset is of
+  `RO_WATERMARK` only. The event counters are read from the next block on,
+  because the accept of that first cycle changes them within the wait states
+  of a read started there, and `RO_OCCUPANCY` and `RO_THROTTLE_COUNT` cannot
+  be read in a slot block in the model. `throttle` before the reset is
+  checked at phase 0 of each block, not in every cycle.
+- The soak tests (`soak`, `soak_short`) assume that the readout stream with
+  random ready keeps every event. Their generator checks only that the
+  derandomizer would still hold every event with a sink taking one beat in
+  three cycles. Self-check mode never sees a mismatch there, and the readout
+  counters are read only while the slot is stopped.
+- After a restart, the testbench does not check that the object links stay
+  idle during the blocking register accesses made while the slot is stopped.
 - Gap-free sending inside a readout event rests on a 12-beat output queue
   margin in il_ro_buf_zs, not on construction. The specification does not
   require it.
