@@ -939,7 +939,8 @@ and monitoring ranges take at least one wait state and at most seven. ``pslverr`
 are valid in the cycle in which ``pready`` is high and are 0 otherwise, except
 in a cycle in which ``rst`` is high, where they are undefined. A read
 returns the value the register holds in the cycle of the completing access
-phase. ``pprot`` is ignored.
+phase, except that in the readout and monitoring ranges a read completing in
+the cycle of a change may return the old or the new value. ``pprot`` is ignored.
 
 Readout
 -------

@@ -124,6 +124,8 @@ Checker
      - no two neighbouring positions are both jets
    * - ``valid_known``, ``beat_known``, ``jet_known``
      - no unknown bits in a beat or in the ET of a jet
+   * - ``jet_hold``
+     - the ET and saturation of a row change only with a jet
 
 The neighbour assertions hold for any sums, so they include the case of equal
 sums. An elaboration check stops a build whose last jet column would come later

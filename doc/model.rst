@@ -67,14 +67,17 @@ records.
      - the readout tests, registered in the test table of ``gen.py``
    * - ``gen_soak.py``
      - the soak tests, registered in the test table of ``gen.py``
+   * - ``gen_power.py``
+     - ``power_low`` and ``power_full`` of ``make power``, registered in the
+       test table of ``gen.py``
    * - ``selftest.py``
      - runs the self-checks in ``dv/model/tests``
 
 Every crossing record keeps its block index, cycle, slot index, crossing number,
 crossing-zero flag, epoch, committed settings, the 36 link statuses, the raw
 tower grid of the good links, the calibrated towers, the per-plane region flags
-and the 36 output words. The readout and monitoring units can be added on these
-records without changing the rest.
+and the 36 output words. The readout and monitoring models work on these
+records.
 
 Use
 ---
@@ -301,10 +304,10 @@ code, at most one e/γ object and one jet and nine link bad flags.
 The shadow registers of the reduced build are ``ROW_FACTOR`` 0 to 5,
 ``COL_FACTOR`` 0 and 1, ``LINK_MASK[0]`` for links 0 to 8 and ``GEOM_MASK[0]``
 for groups 0 to 8, besides the registers that do not depend on the size. The
-specification does not say whether the other addresses of the full build are
-unmapped there, so the model stops with an error on an access to one of them.
-It also does not say whether ``PLANE_CTRL.ENABLE`` keeps the bits of planes 3
-to 6, so a read of ``PLANE_CTRL`` is written with ``x`` as its data.
+specification keeps every control and shadow register of the full build in the
+reduced build, reading back as written. The model does not follow that yet. It
+stops with an error on an access to a shadow address that the reduced build
+does not use, and writes a read of ``PLANE_CTRL`` with ``x`` as its data.
 
 Readings of the specification
 -----------------------------
@@ -318,8 +321,6 @@ Where the specification leaves a choice, the model takes the reading below.
      - Reading
    * - commit while the slot waits
      - counted in ``COMMIT_COUNT`` and sets ``IRQ_STATUS.COMMIT_DONE``, epoch unchanged
-   * - write to a counter
-     - clears it and completes with ``pslverr`` high, as a write to any read-only register
    * - ``STATUS`` while draining
      - running and draining both set
    * - slot index after a restart
@@ -355,12 +356,14 @@ Where the specification leaves a choice, the model takes the reading below.
      - not pinned down (whether the window lies before the start), the
        generator stops
 
-The generator avoids the cases that the specification does not settle at all: a
-crossing-zero in the cycle the slot stops, a commit still pending when the slot
-stops, ``CTRL.RESTART`` written at phase 8 or 0, fast commands other than an
-accept with the crossing-zero that starts the slot, a read of ``BCID`` while
-the slot is not running, and a read of ``SLOT_INDEX`` while the slot waits
-after a restart.
+The generator avoids the cases that the specification does not settle at all:
+a commit still pending when the slot stops, fast commands other than an accept
+with the crossing-zero that starts the slot, a read of ``BCID`` while the slot
+is not running, and a read of ``SLOT_INDEX`` while the slot waits after a
+restart. It also stops on a fast command in the cycle the slot stops and on
+``CTRL.RESTART`` written at phase 8 or 0, although the Restart section of the
+specification gives the effect of a crossing-zero in that cycle and of a
+restart completing at phase 0.
 
 Not yet modelled
 ----------------
@@ -422,7 +425,11 @@ Top-level tests
        made while draining, the waiting state, a new crossing-zero with links at
        new skews
    * - ``monitor_links``, ``monitor_hot``, ``monitor_selfcheck``,
-       ``monitor_spy``, ``monitor_inject``, ``monitor_reset``
+       ``monitor_spy``, ``monitor_inject``, ``monitor_reset``, and the meets
+       ``monitor_meet``, ``monitor_meet_spy``, ``monitor_meet_inject``,
+       ``monitor_meet_select``, ``monitor_meet_irq``,
+       ``monitor_meet_irq_mon``, ``monitor_meet_irq_ctl``,
+       ``monitor_meet_irq_ro``
      - the monitoring unit, listed with the testbench tests
    * - ``eg_priority``
      - decoy templates that fire next to the template assigning into a region,
@@ -430,7 +437,8 @@ Top-level tests
        saturated tower in one of the two (see the verification description)
    * - ``readout``, ``readout_full_occupancy``, ``readout_orbit``,
        ``readout_links``, ``readout_resync``, ``readout_reset``,
-       ``readout_reset_access``
+       ``readout_reset_access``, ``readout_throttle``, ``readout_midrun``,
+       ``readout_lost``, ``readout_inject``
      - the readout, listed with the testbench tests
    * - ``soak``, ``soak_short``
      - a working day of traffic shifts, retunes, link faults, accepts,
@@ -439,8 +447,10 @@ Top-level tests
 Every test ends with ``CTRL.RESTART`` and six drain slots, so that the slot has
 stopped before the final idle cycles and every crossing has its slot block.
 
-``smoke``, ``physics`` and ``eg_priority`` also run in the reduced build, where
-the traffic generators place their deposits by the sizes of the build.
+The tests of ``dv/tb/tests_reduced.list`` run in the reduced build, where the
+traffic generators place their deposits by the sizes of the build. Three of
+them are listed only there (``physics_eg``, ``monitor_small`` and
+``readout_small``), and the others are also full-build tests.
 ``eg_priority`` checks every decoy against the model before it writes the
 case, and stops with an error when a pattern does not give the intended
 firing, cluster ET or saturation flag.

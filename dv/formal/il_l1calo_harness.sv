@@ -36,10 +36,9 @@ module il_l1calo_harness
     end
   end
 
-  // Two inputs are left out because the specification does not pin them down:
-  // a restart written in a phase-0 cycle, which may act on the slot starting
-  // in that cycle or on the next one, and a crossing-zero in the cycle in
-  // which a drained slot stops.
+  // Two inputs are left out: a restart written in a phase-0 cycle and a
+  // crossing-zero in the cycle in which a drained slot stops. Their outcome is
+  // specified but not modelled by the harness.
   logic running;
   logic [PHASE_W-1:0] phase;
   logic links_down;

@@ -475,7 +475,7 @@ class Control:
                     phase = (cycle - self.origin) % geo.PHASES
                     if phase in (0, geo.PHASES - 1):
                         raise StimulusError(f"cycle {cycle}: restart written at phase {phase}, "
-                                            "too close to a phase 0 to be pinned down")
+                                            "too close to a phase 0, which the model does not follow")
                     pending.append(lambda: setattr(self, "restart_request", True))
             return 0
         if address == regs.IRQ_STATUS:

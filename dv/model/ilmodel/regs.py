@@ -121,8 +121,8 @@ def _follow_geometry():
     global SHADOW, UNPINNED, UNPINNED_BITS
     SHADOW = _shadow_table(geo.CURRENT)
 
-    # addresses and bits that the full build has and a smaller build does not, where the
-    # specification leaves open whether they are unmapped, stored or read as 0
+    # addresses and bits that the full build has and a smaller build does not, which the
+    # model does not follow yet, so accesses to them are refused or left unchecked
     UNPINNED = frozenset(FULL_SHADOW) - frozenset(SHADOW)
     UNPINNED_BITS = {}
     unused_planes = (1 << 6) - (1 << geo.PLANES)

@@ -63,7 +63,7 @@ port. The specification is `doc/interface.rst`.
 |---|---|
 | `rtl/` | the design: `il_pkg.sv`, interfaces in `rtl/if/`, wrappers in `rtl/lib/`, one folder per unit, the top `il_l1calo.sv`, and the file lists `il_l1calo.f`, `il_l1calo_chk.f`, `build_full.f`, `build_formal.f` |
 | `include/` | `il_l1calo_regs.h`, the register header for software |
-| `dv/` | unit testbenches (`dv/unit/`), the top-level testbench (`dv/tb/`), the Python reference model (`dv/model/`), proofs (`dv/formal/`), cover points (`dv/coverage/`), the mutant table (`dv/mutants/`) |
+| `dv/` | unit testbenches (`dv/unit/`), the top-level testbench (`dv/tb/`), the Python reference model (`dv/model/`), proofs (`dv/formal/`), cover points (`dv/coverage/`), the mutant table (`dv/mutants/`), the gate-level replay (`dv/gate/`), the power recorder and replay (`dv/power/`), and the list of known failing tests (`dv/known_failures.txt`) |
 | `syn/` | synthesis, timing, power and layout scripts |
 | `doc/` | specification, design review, verification plan, model, unit notes, build flow |
 
@@ -100,13 +100,14 @@ make pnr           # layout of the reduced build with the OpenROAD flow
 | throttle in that run | under 1% of crossings | 0 of 100,007 slots (0.000%) | `make readout-full` |
 | the same at full occupancy with accepts that ignore throttle | nothing lost | 2,491 of 2,491 events and 4,754 records exact, none dropped; throttle 0.000% | `make readout-full` |
 | link faults and monitoring: CRC errors, crossing-number mismatches, skews of 0 to 8 words on every link, a link that drops and returns | statuses, counters, `LINK_STATUS` with skew and the interrupt as the model, realignment at the next crossing-zero | 205 of 205 frames exact, 741 register accesses and 5 interrupt checks as the model | `make test TESTS=top/monitor_links` |
-| the six monitoring tests (links, hot towers, self-check, spy buffer, injection, reset) | every frame and register read as the model | 997 of 997 frames exact, 7,470 register accesses as the model, at most 2 wait states | `make test TESTS="top/monitor_*"` |
+| the six monitoring tests (links, hot towers, self-check, spy buffer, injection, reset) | every frame and register read as the model | 997 of 997 frames exact, 7,470 register accesses as the model, at most 2 wait states | `make test TESTS="top/monitor_links top/monitor_hot top/monitor_selfcheck top/monitor_spy top/monitor_inject top/monitor_reset"` |
+| a working day at once: occupancy shifts, menu retunes, link faults, accepts with backpressure, monitoring reads and clears, a restart | every frame, event, read and `irq` check as the model | 4,000 of 4,000 frames exact, 96 events and 165 records exact, 2,987 register accesses, 479 `irq` checks | `make test TESTS=top/soak` |
 | RTL coverage, all tests | 90% of lines and branches, every cover point | 98.1% of lines (2,255 of 2,299), 98.5% of branches (942 of 956), 31 of 31 cover points hit, from the 51 tests of the CI run | `make ci` (coverage phase) |
 | mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
 | CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 1,225 s (20.4 minutes) with 4 proof and 4 simulation jobs, passed, while a power run and a readout run shared the machine (lint 286 s, elab 217 s, test 577 s, coverage 1 s, mutants 646 s, formal 1,209 s) | `make ci` |
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.7% (22.491 mW over 47.158 mW) on the whole design, missed; the SRAM macros take 8.5 mW in both tests (6.3 mW leakage), and without them the ratio is 36.1% | `make power` |
 | synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | 531 of 531 cycles after reset equal to the RTL, no unknown control output and no unknown data under valid, with the test's 8-cycle reset and with a 1-cycle reset (netlist of the sources before the reset of the il_eg_find and il_jet_find flags) | `make gate` |
-| full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 687,782 cells, 207,639 µm² with 49 SRAM macros, worst setup slack +605.8 ps (il_out_fmt), no negative slack; 4,827 clock gates with 124,529 of 125,245 flip-flops behind one; every array above 4,096 bits in a macro | `make synth` |
+| full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 685,389 cells, 207,474 µm² with 49 SRAM macros, worst setup slack +605.8 ps (il_out_fmt), no negative slack; 4,836 clock gates with 124,532 of 125,248 flip-flops behind one; every array above 4,096 bits in a macro (sources before the il_ctl answer and interrupt registers got load enables) | `make synth` |
 
 Per unit, from the same `make synth` run (flip-flops include the
 configuration banks in il_ctl and the link buffers in il_lnk_rx):
@@ -114,20 +115,23 @@ configuration banks in il_ctl and the link buffers in il_lnk_rx):
 | Unit | Cells | Area (µm²) | Flip-flops | Clock gates | Worst slack (ps) |
 |---|---|---|---|---|---|
 | il_lnk_rx | 92,469 | 19,069 | 34,729 | 2,129 | +1,396.6 |
-| il_twr_cal | 212,078 | 26,085 | 14,106 | 365 | +1,374.3 |
-| il_eg_find | 35,426 | 5,118 | 5,579 | 265 | +1,810.1 |
-| il_jet_find | 19,712 | 2,875 | 2,645 | 159 | +1,591.5 |
+| il_twr_cal | 211,072 | 26,035 | 14,106 | 365 | +1,363.7 |
+| il_eg_find | 34,556 | 5,034 | 5,582 | 273 | +1,814.7 |
+| il_jet_find | 19,258 | 2,838 | 2,645 | 160 | +1,537.5 |
 | il_esum | 18,711 | 2,244 | 673 | 15 | +1,154.7 |
 | il_obj_sort | 39,707 | 5,183 | 4,641 | 18 | +1,632.9 |
 | il_out_fmt | 18,077 | 3,333 | 5,239 | 47 | +605.8 |
-| il_ro_buf | 128,053 | 124,033 | 34,196 | 197 | +1,116.2 |
-| il_mon | 113,741 | 17,633 | 19,299 | 1,554 | +755.7 |
-| il_ctl | 9,808 | 2,067 | 4,138 | 78 | +915.0 |
+| il_ro_buf | 128,061 | 124,046 | 34,196 | 197 | +1,090.8 |
+| il_mon | 113,741 | 17,633 | 19,299 | 1,554 | +763.0 |
+| il_ctl | 9,737 | 2,060 | 4,138 | 78 | +940.4 |
 
 The il_ro_buf area holds its 45 SRAM macros (pipeline and derandomizer) and
-the il_mon area the four register files of the spy buffer. The run took 29
-minutes of Yosys and 77 s of OpenSTA on the shared machine. The worst path at
-the ports has +1,532.9 ps.
+the il_mon area the four register files of the spy buffer. The run took 40
+minutes of Yosys and 60 s of OpenSTA on the shared machine. The worst path at
+the ports has +1,531.1 ps. il_ctl has since been given load enables on its
+answer, interrupt and slot number registers; `make synth BLOCK=il_ctl` then
+reports 82 clock gates with 4,111 of its 4,138 flip-flops behind one, where
+the same run before the change reported 78 and 4,029.
 
 The readout run in `make test` is the same test at 10,000 crossings
 (`top/readout` 271 events and 500 records, `top/readout_full_occupancy` 228
@@ -247,6 +251,14 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   of a read started there, and `RO_OCCUPANCY` and `RO_THROTTLE_COUNT` cannot
   be read in a slot block in the model. `throttle` before the reset is
   checked at phase 0 of each block, not in every cycle.
+- The specification keeps every control and shadow register in the reduced
+  build, reading back as written, but the model stops on an access to a
+  shadow address that the reduced build does not use and leaves `PLANE_CTRL`
+  reads unchecked there, so those reads are not checked.
+- A restart written so that it completes at phase 0, and a crossing-zero in
+  the cycle in which the slot stops, have their effect given in the
+  specification, but the model refuses both and the proofs on il_l1calo
+  assume them away. Only `tb_ctl` drives the second.
 - The soak tests (`soak`, `soak_short`) assume that the readout stream with
   random ready keeps every event. Their generator checks only that the
   derandomizer would still hold every event with a sink taking one beat in
