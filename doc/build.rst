@@ -58,6 +58,10 @@ Targets
    * - ``make test-<unit>``
      - the testbench in ``dv/unit/<unit>`` alone
      - ``build/test``
+   * - ``make readout-full``
+     - ``top/readout`` and ``top/readout_full_occupancy`` with
+       ``READOUT_CROSSINGS=100000`` and a run limit of 7,200 s
+     - ``build/readout_full``
    * - ``make formal``
      - ``scripts/formal.sh``: SymbiYosys on every task of every
        ``dv/formal/*.sby``, ``JOBS`` tasks at a time
@@ -116,6 +120,9 @@ reason, either on the line before it in the waiver file or next to a
    * - ``UNUSEDPARAM``
      - ``rtl/il_pkg.sv``
      - the package constants are shared, and no build uses all of them
+   * - ``UNUSEDSIGNAL``
+     - ``resync`` in ``rtl/if/il_slot_if.sv``
+     - no unit reads the resync strobe
 
 Elaboration
 -----------
@@ -156,6 +163,10 @@ Discovery
      - ``dv/unit/<name>/tb.f``
      - ``tb_<name>``
      -
+   * - ``unit/<name>_reduced``
+     - ``dv/unit/<name>/tb_reduced.f``, the same testbench at another size
+     - ``tb_<name>``
+     -
    * - ``top/<test>``
      - one line of ``dv/tb/tests.list``, built from ``dv/tb/tb.f``
      - ``tb_l1calo``
@@ -180,7 +191,8 @@ Each testbench is built by
 .. code-block:: none
 
    verilator --binary --timing --assert --x-assign unique --x-initial unique
-             --timescale 1ns/1ps -Wno-fatal -f <tb.f> --top-module <top>
+             --timescale 1ns/1ps -Wno-fatal --output-split 4000
+             --output-split-cfuncs 400 -CFLAGS -O1 -f <tb.f> --top-module <top>
              --build-jobs <JOBS>
 
 and run from its own folder with ``+verilator+rand+reset+2`` and

@@ -7,9 +7,9 @@ through its flat ports. Every test is a case written by the Python transaction
 model in ``dv/model``: a stimulus file that the testbench plays cycle by cycle
 and an expectation file holding every object frame the chip must send. The
 model and the testbench are written from the interface specification, and
-expected values never come from the design. The hardest units also have
-testbenches of their own in ``dv/unit``, and formal proofs use the reduced
-build.
+expected values never come from the design. Every unit and the library
+wrappers also have a testbench of their own in ``dv/unit``, and formal proofs
+use the reduced build.
 
 Testbench
 ---------
@@ -863,42 +863,47 @@ Bound checkers and formal properties
 The design carries its assertions in bound checker modules, listed in
 ``rtl/il_l1calo_chk.f`` and built into every top-level test with
 ``--assert``. The proofs run on the reduced build with SymbiYosys, and each
-property is also written as concurrent SVA in a checker. This list is
-completed as the checkers and proofs are written.
+property is also written as concurrent SVA in a checker. Depths and results
+are given under `Formal proofs`_, which does not list ``eg_exclusive`` yet.
+That proof has an unbounded ``prove`` task (``abc pdr``) and a ``cover`` task
+(``smtbmc yices``, depth 20) in which each plane flags a region.
 
 .. list-table::
    :header-rows: 1
 
    * - Property
      - Unit
-     - Checker or proof
-     - Depth
-     - Status
+     - Checker
+     - Proof
    * - plane exclusivity: no two planes give an E-flag to one region
      - eg_find
-     -
-     -
-     - not written
+     - ``il_eg_find_chk`` (``plane_exclusive``)
+     - ``eg_exclusive.sby``
    * - alignment never mixes crossings
      - lnk_rx
-     -
-     -
-     - not written
+     - ``il_lnk_rx_prop``
+     - ``lnk_rx_align.sby``
    * - fixed latency: the output frame of crossing N starts at t(N) + 54
      - top
-     -
-     -
-     - not written
+     - ``il_latency_prop``
+     - ``latency.sby``
    * - readout in order, nothing lost or duplicated
      - ro_buf
-     -
-     -
-     - not written
+     - ``il_ro_buf_prop``, ``il_ro_buf_chk``
+     - ``ro_order.sby``
    * - atomic shadow commit
      - ctl
-     -
-     -
-     - not written
+     - ``il_ctl_prop``
+     - ``ctl_commit.sby``
+   * - monitoring counters, status bits, spy capture and interrupt
+     - mon, ctl
+     - ``il_mon_prop``, ``il_mon_counter_prop``, ``il_mon_selfcheck_prop``,
+       ``il_mon_hot_prop``, ``il_ctl_irq_prop``
+     - ``mon.sby``
+   * - register counters
+     - ctl, ro_buf
+     - ``il_ctl_counter_prop``, ``il_ro_buf_counter_prop``
+     - ``counters.sby``
 
 Running
 -------
@@ -936,24 +941,23 @@ Limitations
 * Verilator simulates two-state values, so the unknown-bit checks never fire
   there. Random initial state (``+verilator+rand+reset+2``) together with the
   reset-value checks stands in for them.
-* The model predicts events as if none were dropped, except for accepts made
-  while the stream is held from cycle 0 (``ready`` with 0 beats), where the
-  occupancy is the sum of the events held. Only such runs check drops.
-* Records with the lost flag are not produced, because the model stops on
-  accepts less than three slots apart, where the specification allows but
-  does not pin down a lost record.
-* ``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT`` depend on the stream timing and
-  are not read. ``throttle`` is predicted only while the stream is held, and
-  otherwise measured against a limit.
-* The readout cases check the stream contents. The other cases check only the
-  stream rules and silence before the first accept.
+* The model predicts drops only while the stream is held from cycle 0
+  (``ready`` with 0 beats), where the occupancy is the sum of the events
+  held, and under a hold schedule where its two occupancy bounds agree (see
+  the model description). Elsewhere every accept is taken as kept.
+* Accepts less than three slots apart are made only in ``readout_lost``.
+  The specification allows but does not pin down a lost record there, so each
+  such record is accepted intact or in its lost form.
+* ``RO_OCCUPANCY``, ``RO_THROTTLE_COUNT`` and ``throttle`` depend on the
+  stream timing. They are compared only where the stream is held or drained
+  by a named block, and ``throttle`` is otherwise measured against a limit.
+* The readout and soak cases check the stream contents. The other cases check
+  only the stream rules and silence before the first accept.
 * Interrupt and monitoring behaviour is checked only through the register
   reads and ``irq`` lines that a case contains.
-* The monitoring cases assume at most seven wait states on a monitoring
-  access (see the model description). The specification gives no upper
-  bound.
+* The monitoring cases rely on the limit of seven wait states on a monitoring
+  access that the specification gives (see the model description).
 * The reduced build runs only the tests of ``dv/tb/tests_reduced.list``.
-  Readout and monitoring are not exercised there.
 
 Formal proofs
 -------------
@@ -1002,12 +1006,15 @@ register that holds its unconstrained initial value.
        into ``il_mon_hot``
    * - ``il_ctl_irq_prop.sv``
      - ``IRQ_STATUS``, ``IRQ_ENABLE`` and ``irq`` checker at the APB port
+   * - ``il_ctl_counter_prop.sv``, ``il_ro_buf_counter_prop.sv``
+     - counter checkers, one bound per counter register into ``il_ctl`` and
+       into ``il_ro_buf_regs``
    * - ``il_*_prop_bind.sv``
      - ``bind`` statements for simulation
    * - ``props.f``
      - the checkers and their ``bind`` files, for the simulation builds
    * - ``lnk_rx_align.sby``, ``latency.sby``, ``ctl_commit.sby``,
-       ``mon.sby``
+       ``mon.sby``, ``counters.sby``
      - the proofs, with the ``bind`` statements of the proof form inline
 
 Times below were measured with the ``sby`` command that ``make formal`` runs,
@@ -1031,9 +1038,12 @@ and whether a crossing-zero was acted on. A restart takes effect at the first
 phase 0 after the cycle in which its write completes. The slot index after a
 restart continues with the index of the last draining slot plus one.
 
-Two inputs are left out of the proofs on ``il_l1calo``, because the
-specification does not pin down their effect. The Python model refuses the same
-two stimuli.
+Two inputs are left out of the proofs on ``il_l1calo``, and the Python model
+refuses the same two stimuli. The Restart section of the specification gives
+the effect of both: a restart whose write completes in a phase-0 cycle takes
+effect at that phase 0, and a crossing-zero in the cycle in which the slot
+stops is ignored and counted. ``tb_ctl`` drives a crossing-zero in the stop
+cycle, but no proof and no top-level test checks either case.
 
 .. list-table::
    :header-rows: 1
@@ -1212,6 +1222,29 @@ with yices where the table names it.
      - 7 s
      - ``il_ctl_irq_prop``: ``irq_is_enabled_status``, ``irq_status_read``,
        ``irq_enable_read``, ``irq_write_accepted``
+   * - every control counter holds without a step, steps by one, stops at
+       0xFFFFFFFF and never wraps, a write clears it and a step in the cycle
+       of the write leaves 1, a read returns the count and leaves it
+     - ctl
+     - ``il_ctl_harness`` (``counters`` ``ctl``)
+     - smtbmc yices, k-induction
+     - unbounded (induction length 8)
+     - pass
+     - 4 s
+     - ``il_ctl_counter_prop``, in ``CZ_IGNORED_COUNT``, ``DEFER_COUNT``,
+       ``COMMIT_COUNT`` and ``REFUSED_COUNT``: ``count_held``,
+       ``count_steps``, ``count_stops_at_max``, ``count_never_wraps``,
+       ``clear_keeps_step``, ``count_read``, ``clear_accepted``
+   * - the same for every readout counter, at the unit bus
+     - ro_buf
+     - ``il_ro_buf_harness`` (``counters`` ``ro_buf``)
+     - smtbmc yices, k-induction
+     - unbounded (induction length 8)
+     - pass
+     - 4 s
+     - ``il_ro_buf_counter_prop``, in ``RO_ACCEPT_COUNT``,
+       ``RO_DROP_COUNT``, ``RO_WINDOW_ERROR_COUNT`` and
+       ``RO_THROTTLE_COUNT``: as above
 
 Alignment
 ~~~~~~~~~
@@ -1316,11 +1349,29 @@ design and in simulation, but a design that encodes the same behaviour
 differently would fail them. ``SPY_DATA`` contents, the pattern rows and
 their presentation, the rates and the occupancy are not in the proofs.
 
+Register counters
+~~~~~~~~~~~~~~~~~
+
+Each counter checker takes the clearing write from the bus and the step from
+the unit's own event net (``zero_ignored``, ``defer``, ``commit`` and
+``refuse`` in ``il_ctl``, ``accepted``, ``dropped``, ``window_error`` and
+``throttle_slot`` in ``il_ro_buf``). A write to a control counter clears it
+in the cycle its access completes with ``pready``. A write on the readout
+bus clears in its request cycle, because ``il_ro_buf`` answers every request
+at once. A read completing in cycle c must return the count held in c, and a
+read never changes the count. Both harnesses leave every input free, so an
+induction state may hold any count, 0xFFFFFFFF included. The readout harness
+resets only in the first cycle.
+
+The proofs do not check that an event net is raised by its cause, only how
+each counter follows it. In simulation the checkers are bound into every
+top-level test, where no counter comes near 0xFFFFFFFF.
+
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
 The bugs below are deliberate test bugs. Each was applied to a copy of the RTL,
-never to ``rtl/``, and each was caught by the proof. Five were also run in
+never to ``rtl/``, and each was caught by the proof. Seven were also run in
 simulation, where the concurrent assertion fired.
 
 .. list-table::
@@ -1398,6 +1449,41 @@ simulation, where the concurrent assertion fired.
      - a clearing write wins over a self-check mismatch
      - ``selfcheck_set_by_mismatch`` fails at cycle 24 (``selfcheck``)
      - not run
+   * - ``il_ctl_pkg.sv``
+     - a clearing write drops the step of its cycle
+     - ``clear_keeps_step`` fails at cycle 5 (``counters`` ``ctl``)
+     - not run
+   * - ``il_ctl_pkg.sv``
+     - the counters wrap at their maximum
+     - the induction of ``count_never_wraps``, ``count_steps`` and
+       ``count_stops_at_max`` fails (``ctl``), the base case passes
+     - not run
+   * - ``il_ctl_regs.sv``
+     - a write to ``COMMIT_COUNT`` also clears ``CZ_IGNORED_COUNT``
+     - ``count_steps`` fails at cycle 6 (``ctl``)
+     - not run
+   * - ``il_ctl_regs.sv``
+     - ``CZ_IGNORED_COUNT`` loads only on a write, so an ignored
+       crossing-zero is not counted
+     - ``count_steps`` fails at cycle 5 (``ctl``)
+     - ``count_steps`` fires in ``top/regs``
+   * - ``il_ro_buf_regs.sv``
+     - a clearing write drops the step of its cycle
+     - ``clear_keeps_step`` fails at cycle 3 (``ro_buf``)
+     - not run
+   * - ``il_ro_buf_regs.sv``
+     - the counters wrap at their maximum
+     - the induction of ``count_never_wraps``, ``count_steps`` and
+       ``count_stops_at_max`` fails (``ro_buf``), the base case passes
+     - not run
+   * - ``il_ro_buf_regs.sv``
+     - a write leaves ``RO_ACCEPT_COUNT`` as it is
+     - ``clear_keeps_step`` fails at cycle 4 (``ro_buf``)
+     - ``clear_keeps_step`` fires in ``top_reduced/soak_short``
+   * - ``il_ro_buf_regs.sv``
+     - a read of ``RO_THROTTLE_COUNT`` clears it
+     - ``count_steps`` fails at cycle 7 (``ro_buf``)
+     - not run
    * - ``il_mon_hot.sv``
      - a window of 0 still counts activity
      - ``hot_count_within_window`` fails at cycle 5 (``hot``)
@@ -1421,8 +1507,9 @@ Not covered
   30 cycles only.
 * The proofs leave out the two inputs listed under Environment.
 * The CRC part of the alignment checks runs in simulation only.
-* Pattern injection is not checked, and the monitoring unit that drives it is
-  not built.
+* Links selected for pattern injection are left out of the alignment proof.
+  Injection itself is checked in simulation only (``monitor_inject``,
+  ``readout_inject``, ``tb_mon`` and ``tb_lnk_rx``).
 
 Running
 ~~~~~~~
@@ -1712,6 +1799,7 @@ found. The branches not hit include the three lost-record arms of
 ``il_ro_buf_zs``. The full list is in ``build/coverage/missed.txt``.
 
 30 of the 31 cover points were hit. ``record_lost`` was not hit, because no
-test sends accepts close enough together for a window row to be overwritten
-before it is copied. The target therefore fails. The whole run took 881 s of
+test of that run sent accepts close enough together for a window row to be
+overwritten before it was copied (``readout_lost`` came later). The target
+therefore failed in that run. The whole run took 881 s of
 wall time on the shared build machine, most of it in the Verilator builds.

@@ -239,12 +239,14 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   t(N). `irq` is checked in every cycle that the model pins down in
   `monitor_meet_irq_mon`, `monitor_meet_irq_ctl` and `monitor_meet_irq_ro`,
   and not in `monitor_meet_irq`.
-- A counter stopping at 0xFFFFFFFF is proved for the 31 counters of il_mon in
-  the reduced build (`make formal`, proof `mon`, task `counters`) and
-  simulated only for `LINK_CRC_COUNT[0]` in `tb_mon`. The counters of il_ctl and il_ro_buf have
-  neither a proof nor a simulation of it, because every counter clears on
-  read, the specification has no preset, and the fastest counter needs about
-  67 million crossings to saturate.
+- A counter stopping at 0xFFFFFFFF is proved in the reduced build for the 31
+  counters of il_mon (`make formal`, proof `mon`, task `counters`), the four
+  control counters of il_ctl (proof `counters`, task `ctl`) and the four
+  readout counters of il_ro_buf (proof `counters`, task `ro_buf`). In
+  simulation it is reached only for `LINK_CRC_COUNT[0]` in `tb_mon`. The
+  il_ctl and il_ro_buf proofs take each counter's step from the unit's own
+  event net, so they do not prove that the right cause raises it, and the
+  il_ro_buf task has no reset after the first cycle.
 - In `readout_reset_access` the read in the first cycle after reset is of
   `RO_WATERMARK` only. The event counters are read from the next block on,
   because the accept of that first cycle changes them within the wait states
