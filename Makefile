@@ -138,10 +138,11 @@ ci-formal:
 # the tests run on the coverage build, whose data the coverage report then reads, and the
 # mutants are built the same way so that they find the test build in the compiler cache. The
 # build limit is that of make coverage because instrumented builds are slower, the run limit
-# stays that of make test.
+# stays that of make test. The object folders of passed testbenches are deleted to save disk,
+# the mutants need only the compiler cache and the coverage report only the run folders.
 ci-simulation:
 	@$(call ci_phase,test,TEST_OUT=build/test $(PYTHON) scripts/run_tests.py --jobs $(CI_TEST_JOBS) \
-	  --seed $(SEED) --build-timeout 3600 --verilator-flags "$(COVERAGE_FLAGS)")
+	  --seed $(SEED) --build-timeout 3600 --verilator-flags "$(COVERAGE_FLAGS)" --remove-passed-builds)
 	@$(call ci_phase,coverage,$(PYTHON) scripts/coverage.py --tests build/test --out build/coverage)
 	@if grep -q '^passed' $(CI_OUT)/test.status; then \
 	  $(call ci_phase,mutants-ci,TEST_OUT=build/test $(MAKE) --no-print-directory mutants-ci \

@@ -296,7 +296,9 @@ fail the target:
 Each task prints one line with its mode, its depth (``unbounded`` for
 ``prove``), its run time and its result. The log of a task is
 ``build/formal/<name>_<task>.log``, and ``build/formal/results.tsv`` holds the
-same lines as a table.
+same lines as a table. Once a task has passed, its work folder keeps only the
+SymbiYosys logs, the status files and the cover traces. The models and the
+copied sources are deleted. A failed task keeps its whole folder.
 
 Coverage
 --------
@@ -353,6 +355,20 @@ failed phases and repeats the closing lines of the proofs, the mutants, the
 coverage report and the tests, the test line last. ``make mutants-ci`` is
 skipped, and counted as failed, when the tests failed. The measured run time
 is in the README.
+
+The test phase of ``make ci`` deletes the Verilator output of a testbench once
+every one of its tests has passed (``--remove-passed-builds``), so that only
+its ``build.log`` stays. ``scripts/mutants.py`` builds and runs each mutant in
+a copy of the repository in ``build/mutants/<id>`` and deletes the copy as soon
+as its verdict is known. It keeps ``mutant.log``, the build and test logs, the
+result tables and the eqy logs, and ``--keep-copies`` keeps the whole copy.
+With two simulation jobs and one proof job (``CI_TEST_JOBS=2
+CI_FORMAL_JOBS=1``), ``make ci`` on a fresh clone took at most 1.25 GiB in the
+repository, 0.65 GiB of it in the compiler cache, sampled every 30 s.
+``.ci/run`` prints the free space of the repository's file system and of
+``TMPDIR`` before it installs anything. It stops with an error when less than
+4 GiB is free for the repository or less than 1 GiB for ``TMPDIR``, or 5 GiB
+in all when both are on one file system.
 
 Library wrappers
 ----------------

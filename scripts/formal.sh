@@ -130,6 +130,10 @@ prove() {
   echo "$result" >"$work.result"
   printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$name" "$task" "$mode" "$depth" "$seconds" "$result" >"$work.tsv"
   if [ "$result" = PASS ]; then
+    # a passed task keeps its logs, status and cover traces, the models and sources take the disk
+    find "$work" ! -type d ! -name '*.log' ! -name '*.txt' ! -name '*.xml' ! -name '*.vcd' \
+      ! -name status ! -name PASS -delete 2>/dev/null || true
+    find "$work" -mindepth 1 -type d -empty -delete 2>/dev/null || true
     echo "PASS $line"
   else
     echo "${result%% *} $line: ${result#FAIL }, see $log"

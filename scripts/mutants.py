@@ -172,7 +172,35 @@ def make_copy(row, outdir):
     copy = outdir / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
-    return copy if apply(row, copy) else None
+    if apply(row, copy):
+        return copy
+    shutil.rmtree(copy, ignore_errors=True)
+    return None
+
+
+def prune(copy):
+    """Delete a mutant copy once its verdict is known, except its logs and result tables."""
+    keep = [copy / "mutant.log"]
+    # eqy/gold and eqy/gate are links to the repository and the copy, and os.walk does not
+    # follow them
+    for base in (copy / "build", copy / "eqy"):
+        for folder, folders, files in os.walk(base):
+            folders[:] = [name for name in folders if name not in ("cases", "obj")]
+            keep += [Path(folder) / name for name in files
+                     if name.endswith((".log", ".tsv", ".txt")) or name == "command"]
+    staging = copy.with_name(copy.name + ".logs")
+    shutil.rmtree(staging, ignore_errors=True)
+    for path in keep:
+        if path.is_file() and not path.is_symlink():
+            target = staging / path.relative_to(copy)
+            target.parent.mkdir(parents=True, exist_ok=True)
+            path.rename(target)
+    shutil.rmtree(copy, ignore_errors=True)
+    if copy.exists():
+        print(f"note: {os.path.relpath(copy, ROOT)} could not be deleted whole, its logs are in "
+              f"{os.path.relpath(staging, ROOT)}", flush=True)
+    elif staging.is_dir():
+        staging.rename(copy)
 
 
 def prove(row, copy, timeout):
@@ -209,22 +237,39 @@ def prove(row, copy, timeout):
     return True, f"eqy PASS on {count} partitions"
 
 
-def run_one(row, outdir, timeout, flags):
+def run_one(row, outdir, timeout, flags, keep):
     copy = make_copy(row, outdir)
     if copy is None:
         return row, "line gone", ""
+    try:
+        return judge(row, copy, timeout, flags)
+    finally:
+        if not keep:
+            prune(copy)
+
+
+def judge(row, copy, timeout, flags):
     command = [sys.executable, "scripts/run_tests.py", "--tests", row["test"], "--jobs", "1"]
     if flags:
         command.append(f"--verilator-flags={flags}")
     # the copy shares the compiler cache of the repository, so only the mutated code is compiled
     env = dict(os.environ, TEST_OUT=str(copy / "build" / "test"))
     env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
-    try:
-        result = subprocess.run(command, cwd=copy, capture_output=True, text=True, timeout=timeout,
-                                env=env)
-    except subprocess.TimeoutExpired:
-        return row, "undecided", "wall-clock time-out"
-    (copy / "mutant.log").write_text(result.stdout + result.stderr)
+    with open(copy / "mutant.log", "w") as log:
+        process = subprocess.Popen(command, cwd=copy, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, env=env, start_new_session=True)
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            # the runner stops its own builds and runs on SIGTERM, so they are gone before the
+            # copy is deleted
+            process.terminate()
+            try:
+                process.wait(timeout=60)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, 9)
+                process.wait()
+            return row, "undecided", "wall-clock time-out"
     results = copy / "build" / "test" / "results.tsv"
     if not results.is_file():
         return row, "undecided", "no results"
@@ -245,7 +290,7 @@ def run_one(row, outdir, timeout, flags):
     return row, "killed", reasons[0]
 
 
-def run(units, outdir, jobs, timeout, flags):
+def run(units, outdir, jobs, timeout, flags, keep):
     rows = [row for row in read_table() if not units or row["unit"] in units]
     if not rows:
         print("mutants: no rows for " + (" ".join(units) if units else "any unit"))
@@ -255,7 +300,7 @@ def run(units, outdir, jobs, timeout, flags):
     # slowest units first
     order = sorted(rows, key=lambda row: SLOW.index(row["unit"]) if row["unit"] in SLOW else len(SLOW))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_one, row, outdir, timeout, flags) for row in order]
+        futures = [pool.submit(run_one, row, outdir, timeout, flags, keep) for row in order]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, reason = future.result()
             results.append((row, outcome, reason))
@@ -282,7 +327,7 @@ def run(units, outdir, jobs, timeout, flags):
     return 1 if bad else 0
 
 
-def prove_rows(ids, outdir, timeout):
+def prove_rows(ids, outdir, timeout, keep):
     rows = {row["id"]: row for row in read_table()}
     failed = 0
     for ident in ids:
@@ -296,7 +341,11 @@ def prove_rows(ids, outdir, timeout):
             print(f"{ident}: line gone")
             failed += 1
             continue
-        proved, note = prove(rows[ident], copy, timeout)
+        try:
+            proved, note = prove(rows[ident], copy, timeout)
+        finally:
+            if not keep:
+                prune(copy)
         print(f"{ident}: {'proved equivalent' if proved else 'not proved'} ({note})", flush=True)
         failed += 0 if proved else 1
     return 1 if failed else 0
@@ -312,6 +361,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--verilator-flags", default="",
                         help="extra Verilator options for the mutant builds, as given to run_tests.py")
+    parser.add_argument("--keep-copies", action="store_true",
+                        help="keep each mutant copy and its build instead of only its logs")
     args = parser.parse_args()
     if args.draw is not None:
         unknown = [unit for unit in args.draw if unit not in UNITS]
@@ -320,8 +371,9 @@ def main():
         draw(args.draw)
         return 0
     if args.prove:
-        return prove_rows(args.prove, ROOT / args.outdir, args.timeout)
-    return run(args.units, ROOT / args.outdir, max(1, args.jobs), args.timeout, args.verilator_flags)
+        return prove_rows(args.prove, ROOT / args.outdir, args.timeout, args.keep_copies)
+    return run(args.units, ROOT / args.outdir, max(1, args.jobs), args.timeout, args.verilator_flags,
+               args.keep_copies)
 
 
 if __name__ == "__main__":

@@ -281,6 +281,13 @@ def run(test, seed, timeout):
     return test
 
 
+def remove_build(bench, tests):
+    """Delete the object folder of a testbench whose tests all passed, to save disk space."""
+    if bench.error or any(test.status != "PASS" for test in tests if test.bench is bench):
+        return
+    shutil.rmtree(bench.build_dir / "obj", ignore_errors=True)
+
+
 def previous_build_times():
     """Build times of the last run in this folder, top-level benches first when there is none."""
     times = defaultdict(float)
@@ -304,6 +311,9 @@ def main():
     parser.add_argument("--run-timeout", type=int, default=300)
     parser.add_argument("--verilator-flags", default="",
                         help="extra Verilator options and files, read before the command file")
+    parser.add_argument("--remove-passed-builds", action="store_true",
+                        help="delete the Verilator output of a testbench once every one of its "
+                             "tests has passed, build.log is kept")
     args = parser.parse_args()
     EXTRA_FLAGS.extend(shlex.split(args.verilator_flags))
     signal.signal(signal.SIGTERM, stop)
@@ -341,6 +351,9 @@ def main():
     # of the builds still waiting
     waiting_builds = sorted(benches.values(), key=lambda bench: -expected[bench.name])
     waiting_runs = []
+    left = defaultdict(int)
+    for test in tests:
+        left[test.bench.name] += 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         pending = set()
         while pending or waiting_builds or waiting_runs:
@@ -366,6 +379,9 @@ def main():
                     if result.known:
                         line += " [known failure]" if result.status == "FAIL" else " [listed as known failure]"
                     print(line, flush=True)
+                    left[result.bench.name] -= 1
+                    if args.remove_passed_builds and left[result.bench.name] == 0:
+                        remove_build(result.bench, tests)
 
     passed = [test for test in tests if test.status == "PASS"]
     failed = [test for test in tests if test.status != "PASS"]

@@ -105,6 +105,7 @@ make pnr           # layout of the reduced build with the OpenROAD flow
 | RTL coverage, all tests | 90% of lines and branches, every cover point | 98.1% of lines (2,255 of 2,299), 98.5% of branches (942 of 956), 31 of 31 cover points hit, from the 51 tests of the CI run | `make ci` (coverage phase) |
 | mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
 | CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 1,225 s (20.4 minutes) with 4 proof and 4 simulation jobs, passed, while a power run and a readout run shared the machine (lint 286 s, elab 217 s, test 577 s, coverage 1 s, mutants 646 s, formal 1,209 s) | `make ci` |
+| CI disk peak, `make ci` on a fresh clone with 2 simulation jobs and 1 proof job | fits the free disk that `.ci/run` checks for (5 GiB) | 1.25 GiB in the repository, 0.65 GiB of it compiler cache (10.3 GiB before the mutant copies, passed test builds and proof models were deleted once read) | `make ci` |
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.7% (22.491 mW over 47.158 mW) on the whole design, missed; the SRAM macros take 8.5 mW in both tests (6.3 mW leakage), and without them the ratio is 36.1% | `make power` |
 | synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | 531 of 531 cycles after reset equal to the RTL, no unknown control output and no unknown data under valid, with the test's 8-cycle reset and with a 1-cycle reset (netlist of the sources before the reset of the il_eg_find and il_jet_find flags) | `make gate` |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 685,389 cells, 207,474 µm² with 49 SRAM macros, worst setup slack +605.8 ps (il_out_fmt), no negative slack; 4,836 clock gates with 124,532 of 125,248 flip-flops behind one; every array above 4,096 bits in a macro (sources before the il_ctl answer and interrupt registers got load enables) | `make synth` |
@@ -274,6 +275,10 @@ check that does not yet pass. Tests that fail are listed with their reasons in
 - The RAM wrappers' assertions are not disabled during reset, so a RAM enable
   driven by a flip-flop not yet reset could fire them in the first cycle;
   il_mon gates its spy write with reset for this reason.
+- The CI disk peak was measured with 2 simulation jobs and 1 proof job only.
+  The 4 and 4 jobs of an 8-core CI run were not measured, and the share of
+  /tmp that CI itself takes could not be told apart from other work on the
+  machine.
 - Verilator is a two-state simulator, so the testbench's unknown-bit checks and
   the wrappers' X assertions cannot fire.
 - Of the 30 mutant rows, two are waived, the most the rules allow. M09 only
