@@ -2,6 +2,7 @@
 """Check and summarise one syn/pnr.sh layout run."""
 
 import argparse
+import re
 import sys
 from pathlib import Path
 
@@ -11,7 +12,7 @@ PERIOD = 2780.0
 def read_check(path):
     if not path.is_file():
         raise ValueError(f"{path} is missing")
-    check = {"corners": {}, "clocks": {}}
+    check = {"corners": {}, "clocks": {}, "paths": {}}
     ended = False
     for line in path.read_text().splitlines():
         words = line.split()
@@ -23,25 +24,57 @@ def read_check(path):
             check["clocks"][words[1]] = float(words[2])
         elif len(words) == 6 and words[0] == "corner":
             check["corners"][words[1]] = [float(value) for value in words[2:]]
-        elif len(words) == 2 and words[0] in ("unrouted", "cells", "macros"):
+        elif len(words) == 6 and words[0] == "path" and words[2] in ("setup", "hold"):
+            check["paths"][(words[1], words[2])] = (float(words[3]), words[4], words[5])
+        elif len(words) == 2 and words[0] in ("nets", "unrouted", "cells", "macros"):
             check[words[0]] = int(words[1])
         elif len(words) == 2 and words[0] == "area":
             check["area"] = float(words[1])
-        elif len(words) == 3 and words[0] == "die":
-            check["die"] = (float(words[1]), float(words[2]))
+        elif len(words) == 3 and words[0] in ("die", "core"):
+            check[words[0]] = (float(words[1]), float(words[2]))
         else:
             raise ValueError(f"check.txt: cannot parse '{line}'")
     if not ended:
         raise ValueError("check.txt ends early (no end line)")
-    for key in ("unrouted", "cells", "macros", "area", "die"):
+    for key in ("nets", "unrouted", "cells", "macros", "area", "die", "core"):
         if key not in check:
             raise ValueError(f"check.txt has no {key} line")
+    if min(check["core"]) <= 0:
+        raise ValueError("check.txt gives an empty core")
     if not check["clocks"]:
         raise ValueError("check.txt has no clock line")
     for corner in ("WC", "BC"):
         if corner not in check["corners"]:
             raise ValueError(f"check.txt has no line for corner {corner}")
+        for kind in ("setup", "hold"):
+            if (corner, kind) not in check["paths"]:
+                raise ValueError(f"check.txt has no {kind} path for corner {corner}")
     return check
+
+
+STEP_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\. "
+                       r"CPU time: .* Peak memory: (\d+)KB\.")
+
+
+def read_steps(path):
+    """Wall time in seconds and peak memory in MB of every flow step."""
+    if not path.is_dir():
+        raise ValueError(f"{path} is missing")
+    unfinished = sorted(log.name for log in path.glob("*.tmp.log"))
+    if unfinished:
+        raise ValueError(f"unfinished flow steps in {path}: {', '.join(unfinished)}")
+    steps = {}
+    for log in sorted(path.glob("[0-9]*.log")):
+        matches = [STEP_LINE.search(line) for line in log.read_text(errors="replace").splitlines()
+                   if line.startswith("Elapsed time:")]
+        if len(matches) != 1 or matches[0] is None:
+            raise ValueError(f"{log} has no single parsable elapsed time line")
+        hours, minutes, seconds, peak = matches[0].groups()
+        steps[log.stem] = (int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds), int(peak) / 1024)
+    for step in ("5_2_route", "6_report"):
+        if step not in steps:
+            raise ValueError(f"no log of the flow step {step} in {path}")
+    return steps
 
 
 def count_drc(path):
@@ -60,6 +93,7 @@ def main():
     try:
         check = read_check(args.work / "check.txt")
         drc = count_drc(args.work / "reports" / "asap7" / args.block / "base" / "5_route_drc.rpt")
+        steps = read_steps(args.work / "logs" / "asap7" / args.block / "base")
     except (OSError, ValueError) as error:
         print(f"pnr: error: {error}", file=sys.stderr)
         return 1
@@ -68,10 +102,15 @@ def main():
     clocks = ", ".join(f"{name} {period:.0f} ps" for name, period in check["clocks"].items())
     if check["clocks"] != {"clk": PERIOD}:
         failures.append(f"clocks are {clocks}, not clk at {PERIOD:.0f} ps")
+    core_area = check["core"][0] * check["core"][1]
+    peak_step = max(steps, key=lambda step: steps[step][1])
     lines = [f"layout of {args.block}, clock {clocks}, {args.time} s",
              f"cells {check['cells']} (macros {check['macros']}), cell area {check['area']:.1f} um2, "
-             f"die {check['die'][0]:.1f} x {check['die'][1]:.1f} um",
-             f"unrouted nets {check['unrouted']}, router DRC violations {drc}",
+             f"die {check['die'][0]:.1f} x {check['die'][1]:.1f} um, "
+             f"utilization {100 * check['area'] / core_area:.1f}% of the core",
+             f"nets {check['nets']}, unrouted {check['unrouted']}, router DRC violations {drc}",
+             f"flow steps {sum(time for time, _ in steps.values()):.0f} s, detailed routing "
+             f"{steps['5_2_route'][0]:.0f} s, peak memory {steps[peak_step][1]:.0f} MB ({peak_step})",
              "",
              "corner  setup_wns_ps  setup_tns_ps  hold_wns_ps  hold_tns_ps"]
     for corner, (setup_ws, setup_tns, hold_ws, hold_tns) in sorted(check["corners"].items(), reverse=True):
@@ -80,6 +119,9 @@ def main():
             failures.append(f"setup slack {setup_ws:.1f} ps at {corner}")
         if hold_ws < 0:
             failures.append(f"hold slack {hold_ws:.1f} ps at {corner}")
+    lines += ["", "corner  check  slack_ps  start  end"]
+    for (corner, kind), (slack, start, end) in sorted(check["paths"].items(), reverse=True):
+        lines.append(f"{corner:<6}  {kind:<5}  {slack:>8.1f}  {start}  {end}")
     if check["unrouted"]:
         failures.append(f"{check['unrouted']} unrouted nets")
     if drc:
