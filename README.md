@@ -86,7 +86,7 @@ make coverage      # line, branch and cover-point coverage of the RTL
 make synth         # full-size synthesis and timing on ASAP7
 make power         # gate-level activity at 5% and full occupancy, OpenSTA power
 make gate          # the netlist from X in Icarus, replaying the smoke test against the RTL
-make pnr           # layout of the reduced build with the OpenROAD flow
+make pnr           # layout with the OpenROAD flow, of the reduced build or of one unit (BLOCK=il_<unit>)
 ```
 
 ## Measured results
@@ -109,6 +109,7 @@ make pnr           # layout of the reduced build with the OpenROAD flow
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.7% (22.491 mW over 47.158 mW) on the whole design, missed; the SRAM macros take 8.5 mW in both tests (6.3 mW leakage), and without them the ratio is 36.1% | `make power` |
 | synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | 531 of 531 cycles after reset equal to the RTL, no unknown control output and no unknown data under valid, with the test's 8-cycle reset and with a 1-cycle reset (netlist of the sources before the reset of the il_eg_find and il_jet_find flags) | `make gate` |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 685,389 cells, 207,474 µm² with 49 SRAM macros, worst setup slack +605.8 ps (il_out_fmt), no negative slack; 4,836 clock gates with 124,532 of 125,248 flip-flops behind one; every array above 4,096 bits in a macro (sources before the il_ctl answer and interrupt registers got load enables) | `make synth` |
+| layout of a unit whole, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | il_ctl: 22,955 cells, 3,284 µm², 43.7% utilization, 22,896 of 22,896 nets routed, 0 DRC violations, setup +154.0 / +381.1 ps, hold +23.0 / +11.1 ps (WC / BC), 5,838 s, 7.8 GB peak (sources before the il_ctl load enable change); no other unit laid out | `make pnr BLOCK=il_ctl` |
 
 Per unit, from the same `make synth` run (flip-flops include the
 configuration banks in il_ctl and the link buffers in il_lnk_rx):
@@ -179,7 +180,16 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   a set mask bit writes its bit.
 - `make synth` reports a hold slack of −4.4 ps with an ideal clock before hold
   repair. Hold is checked again after layout.
-- Layout: no routed `make pnr` figure exists. The second run of the reduced
+- Layout: only il_ctl has been routed (`make pnr BLOCK=il_ctl`, passed at
+  both corners, from the sources before its answer, interrupt and slot number
+  registers were given load enables). il_out_fmt, il_esum, il_jet_find,
+  il_eg_find and il_obj_sort, the other units under 40,000 cells, have not
+  been laid out, because the il_ctl run took 98 minutes on two cores of the
+  shared machine. The flow's own synthesis inserts no clock gates, so the
+  routed il_ctl has 20,858 cells after synthesis where `make synth` has 9,737,
+  and a unit laid out alone has the chip's port delays on every port. The
+  larger units (il_lnk_rx, il_twr_cal, il_ro_buf, il_mon) have no layout at
+  full size. The second run of the reduced
   build (sources from before the readout and monitoring units were in the
   top, 131,829 cells after synthesis), with the global routing reserve
   lowered to 10%, passed placement, clock tree and global routing, where the
