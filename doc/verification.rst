@@ -902,7 +902,7 @@ That proof has an unbounded ``prove`` task (``abc pdr``) and a ``cover`` task
      - ``mon.sby``
    * - register counters
      - ctl, ro_buf
-     - ``il_ctl_counter_prop``, ``il_ro_buf_counter_prop``
+     - ``il_reg_counter_prop``
      - ``counters.sby``
 
 Running
@@ -1006,7 +1006,7 @@ register that holds its unconstrained initial value.
        into ``il_mon_hot``
    * - ``il_ctl_irq_prop.sv``
      - ``IRQ_STATUS``, ``IRQ_ENABLE`` and ``irq`` checker at the APB port
-   * - ``il_ctl_counter_prop.sv``, ``il_ro_buf_counter_prop.sv``
+   * - ``il_reg_counter_prop.sv``
      - counter checkers, one bound per counter register into ``il_ctl`` and
        into ``il_ro_buf_regs``
    * - ``il_*_prop_bind.sv``
@@ -1231,7 +1231,7 @@ with yices where the table names it.
      - unbounded (induction length 8)
      - pass
      - 4 s
-     - ``il_ctl_counter_prop``, in ``CZ_IGNORED_COUNT``, ``DEFER_COUNT``,
+     - ``il_reg_counter_prop``, in ``CZ_IGNORED_COUNT``, ``DEFER_COUNT``,
        ``COMMIT_COUNT`` and ``REFUSED_COUNT``: ``count_held``,
        ``count_steps``, ``count_stops_at_max``, ``count_never_wraps``,
        ``clear_keeps_step``, ``count_read``, ``clear_accepted``
@@ -1242,7 +1242,7 @@ with yices where the table names it.
      - unbounded (induction length 8)
      - pass
      - 4 s
-     - ``il_ro_buf_counter_prop``, in ``RO_ACCEPT_COUNT``,
+     - ``il_reg_counter_prop``, in ``RO_ACCEPT_COUNT``,
        ``RO_DROP_COUNT``, ``RO_WINDOW_ERROR_COUNT`` and
        ``RO_THROTTLE_COUNT``: as above
 

@@ -23,11 +23,10 @@ ro_buf: prep -top il_ro_buf_harness
 rtl
 dv/formal/il_apb_assume.sv
 dv/formal/il_ctl_harness.sv
-dv/formal/il_ctl_counter_prop.sv
+dv/formal/il_reg_counter_prop.sv
 dv/formal/il_ctl_counter_prop_bind.sv
 dv/formal/il_ro_buf_clock_gate.sv
 dv/formal/il_ro_buf_harness.sv
-dv/formal/il_ro_buf_counter_prop.sv
 dv/formal/il_ro_buf_counter_prop_bind.sv
 
 [file ctl.f]
@@ -39,7 +38,7 @@ rtl/if/il_reg_if.sv
 -f rtl/ctl/files.f
 il_apb_assume.sv
 il_ctl_harness.sv
-il_ctl_counter_prop.sv
+il_reg_counter_prop.sv
 il_ctl_counter_prop_bind.sv
 --top il_ctl_harness
 
@@ -55,6 +54,6 @@ rtl/lib/il_ram_1r1w.sv
 il_ro_buf_clock_gate.sv
 -f rtl/ro_buf/files.f
 il_ro_buf_harness.sv
-il_ro_buf_counter_prop.sv
+il_reg_counter_prop.sv
 il_ro_buf_counter_prop_bind.sv
 --top il_ro_buf_harness

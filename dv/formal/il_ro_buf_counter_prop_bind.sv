@@ -1,4 +1,4 @@
-bind il_ro_buf_regs il_ro_buf_counter_prop #(
+bind il_ro_buf_regs il_reg_counter_prop #(
     .ADDRESS(il_pkg::REG_RO_ACCEPT_COUNT)
 ) u_accept_count_prop (
     .clk      (clk),
@@ -12,7 +12,7 @@ bind il_ro_buf_regs il_ro_buf_counter_prop #(
     .count    (accept_count)
 );
 
-bind il_ro_buf_regs il_ro_buf_counter_prop #(
+bind il_ro_buf_regs il_reg_counter_prop #(
     .ADDRESS(il_pkg::REG_RO_DROP_COUNT)
 ) u_drop_count_prop (
     .clk      (clk),
@@ -26,7 +26,7 @@ bind il_ro_buf_regs il_ro_buf_counter_prop #(
     .count    (drop_count)
 );
 
-bind il_ro_buf_regs il_ro_buf_counter_prop #(
+bind il_ro_buf_regs il_reg_counter_prop #(
     .ADDRESS(il_pkg::REG_RO_WINDOW_ERROR_COUNT)
 ) u_window_error_count_prop (
     .clk      (clk),
@@ -40,7 +40,7 @@ bind il_ro_buf_regs il_ro_buf_counter_prop #(
     .count    (window_error_count)
 );
 
-bind il_ro_buf_regs il_ro_buf_counter_prop #(
+bind il_ro_buf_regs il_reg_counter_prop #(
     .ADDRESS(il_pkg::REG_RO_THROTTLE_COUNT)
 ) u_throttle_count_prop (
     .clk      (clk),

@@ -1,4 +1,4 @@
-module il_ro_buf_counter_prop
+module il_reg_counter_prop
   import il_pkg::*;
 #(
     parameter logic [APB_ADDR_W-1:0] ADDRESS = REG_RO_ACCEPT_COUNT
@@ -27,7 +27,7 @@ module il_ro_buf_counter_prop
   logic [APB_DATA_W-1:0] count_q;
   logic [APB_DATA_W-1:0] expected;
 
-  // the unit answers every request in its own cycle, and a write clears
+  // an access is taken in the cycle that answers it, and a write clears
   assign access = request && address[APB_ADDR_W-1:2] == ADDRESS[APB_ADDR_W-1:2];
   assign clear  = access && write;
 
