@@ -106,7 +106,7 @@ make pnr           # layout with the OpenROAD flow, of the reduced build or of o
 | mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
 | CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 1,225 s (20.4 minutes) with 4 proof and 4 simulation jobs, passed, while a power run and a readout run shared the machine (lint 286 s, elab 217 s, test 577 s, coverage 1 s, mutants 646 s, formal 1,209 s) | `make ci` |
 | CI disk peak, `make ci` on a fresh clone with 2 simulation jobs and 1 proof job | fits the free disk that `.ci/run` checks for (5 GiB) | 1.25 GiB in the repository, 0.65 GiB of it compiler cache (10.3 GiB before the mutant copies, passed test builds and proof models were deleted once read) | `make ci` |
-| power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.7% (22.491 mW over 47.158 mW) on the whole design, missed; the SRAM macros take 8.5 mW in both tests (6.3 mW leakage), and without them the ratio is 36.1% | `make power` |
+| power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.7% (22.443 mW over 47.005 mW) on the whole design, missed; the SRAM macros take 8.5 mW in both tests (6.3 mW leakage), and without them the ratio is 36.1% (sources before the il_ctl load enable change) | `make power` |
 | synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | 531 of 531 cycles after reset equal to the RTL, no unknown control output and no unknown data under valid, with the test's 8-cycle reset and with a 1-cycle reset (netlist of the sources before the reset of the il_eg_find and il_jet_find flags) | `make gate` |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 685,389 cells, 207,474 µm² with 49 SRAM macros, worst setup slack +605.8 ps (il_out_fmt), no negative slack; 4,836 clock gates with 124,532 of 125,248 flip-flops behind one; every array above 4,096 bits in a macro (sources before the il_ctl answer and interrupt registers got load enables) | `make synth` |
 | layout of a unit whole, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | il_ctl: 22,955 cells, 3,284 µm², 43.7% utilization, 22,896 of 22,896 nets routed, 0 DRC violations, setup +154.0 / +381.1 ps, hold +23.0 / +11.1 ps (WC / BC), 5,838 s, 7.8 GB peak (sources before the il_ctl load enable change); no other unit laid out | `make pnr BLOCK=il_ctl` |
@@ -147,16 +147,16 @@ check that does not yet pass. Tests that fail are listed with their reasons in
 `dv/known_failures.txt`.
 
 - Power misses its limit: `make power` on the whole design gives a ratio of
-  47.7% against 40% (22.491 mW at 5% non-quiet towers over 47.158 mW at full
+  47.7% against 40% (22.443 mW at 5% non-quiet towers over 47.005 mW at full
   occupancy). The 49 SRAM macros take about 8.5 mW in both tests, 6.3 mW of
   it leakage from the placeholder fakeram and register-file Liberty files,
   and the pipeline macros are written in every crossing whatever its
   occupancy. Without the macros the ratio is 36.1%. This is the second
   attempt at the ratio (the first, 34.7%, had neither il_ro_buf nor il_mon),
-  so the miss is listed here with its best figure. The netlist predates the
-  reset of the il_eg_find and il_jet_find flags. `make power` took 90
-  minutes, most of it the Icarus replay of `power_full`. A replay in Verilator was tried on an older netlist (about 65
-  minutes after synthesis, 47 of them its build) and not adopted.
+  so the miss is listed here with its best figure. `make power` took 83
+  minutes, most of it the Icarus replay of `power_full`. A replay in
+  Verilator was tried on an older netlist (about 65 minutes after synthesis,
+  47 of them its build) and not adopted.
 - Some registers still have no usable load enable and so no clock gate: small
   groups in il_mon, 64 flip-flops of il_ro_buf in groups below eight (sequencer
   states, row and crossing counters, and the output queue head, which synthesis
