@@ -864,9 +864,7 @@ The design carries its assertions in bound checker modules, listed in
 ``rtl/il_l1calo_chk.f`` and built into every top-level test with
 ``--assert``. The proofs run on the reduced build with SymbiYosys, and each
 property is also written as concurrent SVA in a checker. Depths and results
-are given under `Formal proofs`_, which does not list ``eg_exclusive`` yet.
-That proof has an unbounded ``prove`` task (``abc pdr``) and a ``cover`` task
-(``smtbmc yices``, depth 20) in which each plane flags a region.
+are given under `Formal proofs`_.
 
 .. list-table::
    :header-rows: 1
@@ -887,9 +885,10 @@ That proof has an unbounded ``prove`` task (``abc pdr``) and a ``cover`` task
      - top
      - ``il_latency_prop``
      - ``latency.sby``
-   * - readout in order, nothing lost or duplicated
+   * - readout in order, nothing lost or duplicated, every record of its own
+       window slot and with its own crossing, ``m_axis_tlast`` on the last beat
      - ro_buf
-     - ``il_ro_buf_prop``, ``il_ro_buf_chk``
+     - ``il_ro_buf_prop``, ``il_ro_buf_record_prop``, ``il_ro_buf_chk``
      - ``ro_order.sby``
    * - atomic shadow commit
      - ctl
@@ -994,6 +993,13 @@ register that holds its unconstrained initial value.
      - latency checker
    * - ``il_ctl_prop.sv``
      - commit checker
+   * - ``il_ro_buf_harness.sv``
+     - ``il_ro_buf`` at reduced size with free inputs, or with ``RECORDS`` in
+       the environment given under `Readout records`_
+   * - ``il_ro_buf_prop.sv``
+     - readout order, header and record framing checker
+   * - ``il_ro_buf_record_prop.sv``
+     - record contents of one slot chosen by the solver, proofs only
    * - ``il_mon_harness.sv``
      - ``il_mon`` at reduced size with free inputs, a slot that starts and
        stops at will and releases at least a slot apart
@@ -1145,18 +1151,72 @@ with yices where the table names it.
      - pass
      - 1 min each
      - as above
-   * - readout in order, nothing lost or duplicated, dropped flag at every gap
+   * - readout in order, nothing lost or duplicated, dropped flag at every gap,
+       header slot and W
      - ro_buf
      - ``il_ro_buf_harness`` (``ro_order`` ``bmc``, and ``small`` with
        ``DERAND_EVENTS`` = 1)
      - abc bmc3
      - 17 (``bmc``), 18 (``small``)
      - pass
-     - 2 min, 3 min
+     - 4 min, 6 min
      - ``il_ro_buf_prop``: ``no_event_invented``, ``header_marked``,
        ``sent_in_accept_order``, ``dropped_flag_at_gap``,
-       ``held_within_capacity``; ``il_ro_buf_chk``: ``header_has_event``,
+       ``held_within_capacity``, ``header_slot_and_window``;
+       ``il_ro_buf_chk``: ``header_has_event``,
        ``header_in_accept_order``, ``drop_flag_marks_gap``
+   * - the same with events that carry records: each record of its own window
+       slot, lost records empty, bitmap and code lanes as n, ``m_axis_tlast``
+       on exactly the last beat of every event
+     - ro_buf
+     - ``il_ro_buf_harness`` with ``RECORDS``, ``DERAND_EVENTS`` = 1
+       (``records``)
+     - abc bmc3
+     - 74
+     - pass
+     - 9 min
+     - ``il_ro_buf_prop``: as above, and ``header_last_only_if_error``,
+       ``record_marked``, ``record_of_window_slot``, ``lost_record_empty``,
+       ``lost_record_zero_beats``, ``bitmap_counts_towers``,
+       ``code_lanes_filled``, ``last_on_event_end``
+   * - every record of one slot chosen by the solver carries the crossing
+       number, n, statuses, bitmap and codes of that slot's release, and is
+       lost only after its pipeline row was released again
+     - ro_buf
+     - ``il_ro_buf_harness`` with ``RECORDS``, ``DERAND_EVENTS`` = 1
+       (``contents``)
+     - abc bmc3
+     - 74
+     - pass
+     - 4 min
+     - ``il_ro_buf_record_prop``: ``record_after_release``,
+       ``record_lost_only_if_overwritten``, ``record_statuses``,
+       ``record_bitmap``, ``record_codes``
+   * - an event whose last record is not lost and has nonzero towers is sent
+     - ro_buf
+     - ``il_ro_buf_harness`` with ``RECORDS``, ``DERAND_EVENTS`` = 1
+       (``cover``, only step 73 checked)
+     - smtbmc yices
+     - 74
+     - both covers reached at cycle 73
+     - 7 min
+     - ``event_with_records``, ``watched_record_sent`` (cover)
+   * - plane exclusivity: no two planes give an E-flag to one region
+     - eg_find
+     - ``eg_exclusive`` (``eg_exclusive`` ``prove``)
+     - abc pdr
+     - unbounded
+     - pass
+     - 3 s
+     - ``eg_exclusive``: ``plane_exclusive``
+   * - each plane flags a region in normal mode
+     - eg_find
+     - ``eg_exclusive`` (``cover``)
+     - smtbmc yices
+     - 20
+     - both covers reached at cycle 8
+     - 3 s
+     - ``first_plane_flag``, ``last_plane_flag`` (cover)
    * - every monitoring counter stops at 0xFFFFFFFF and never wraps, and a
        clearing write in the cycle of a step leaves the step
      - mon
@@ -1349,6 +1409,77 @@ design and in simulation, but a design that encodes the same behaviour
 differently would fail them. ``SPY_DATA`` contents, the pattern rows and
 their presentation, the rates and the occupancy are not in the proofs.
 
+Readout records
+~~~~~~~~~~~~~~~
+
+``il_ro_buf_prop`` keeps the event number, accept slot index s, first window
+slot s − L and W of every kept accept, with L and W read from the bank of the
+accept's epoch in the cycle before the unit sees the accept. At each event
+header it checks the number, the dropped flag, s and W. It follows the records
+by the header's W and each record's n, and checks the record marker and
+offset, that the record's slot index is its window slot, that a lost record
+has crossing number, n, statuses and bitmap 0, that the bitmap has n bits set,
+that exactly the first n code lanes are nonzero, and that ``m_axis_tlast`` is
+high on exactly the last beat of every event.
+
+``il_ro_buf_record_prop`` is used in the proofs only. It follows one slot
+index chosen by the solver, keeps the crossing number, statuses and core tower
+codes of that slot's release on ``column``, and compares every record of that
+slot that is not lost with them: crossing number, n, both status beats, the
+bitmap and the codes. A record of that slot may be lost only after another
+crossing of the same pipeline row (slot index modulo ``PIPE_DEPTH``) has been
+released.
+
+With every input free, the first accept whose window can be free of error
+comes four slots after the first slot that carries a crossing, and its last
+record beat leaves about 36 cycles after the accept, beyond the depth that
+``abc bmc3`` reaches in the ``bmc`` and ``small`` tasks. The ``records``,
+``contents`` and ``cover`` tasks set ``RECORDS`` in the harness, which assumes
+the environment below. An accept at cycle 37 then sends its last record beat
+at cycle 73, and the ``cover`` task reaches an event whose last record is not
+lost and has nonzero towers (``event_with_records``,
+``watched_record_sent``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption of ``RECORDS``
+     - Source
+   * - ``READOUT`` holds L = 4 and W = 0 or 1 in both banks
+     - the only windows of the reduced build that are not in error, since
+       U = 4 where ``PIPE_DEPTH`` is below 64
+   * - slots of nine cycles, the first starting in the cycle after reset, and
+       the slot index one higher at every slot start
+     - slot timing of the specification
+   * - accepts only at a slot start, and not in the first one
+     - ``il_ctl`` samples the fast commands in a register that reset clears
+   * - every slot that carries a crossing is released on ``column`` in its
+       second and third cycle (groups 0 and 1) with the slot's tag and one set
+       of statuses, and ``column`` is idle otherwise
+     - ``il_lnk_rx`` holds the tag and statuses through a release. The release
+       cycle is a choice of the harness.
+   * - ``m_axis_tready`` changes only at slot starts
+     - none. It keeps the depth within reach of the solver, so stalls of a
+       single cycle during records are not in the proof.
+   * - no register access
+     - the registers set only the throttle marks, which do not reach the
+       stream
+
+With L = 4 = ``PIPE_DEPTH`` the window slot shares its pipeline row with the
+accept's own slot. By the copy timing, the release in the second and third
+cycle of that slot rewrites the row before the copy has read all four rows, so
+the record is lost whenever the accept's own slot carries a crossing. The
+cover trace reaches its record through an accept in a slot without one. No
+cover shows a lost record.
+
+Without the rule on the first slot, an accept in the first cycle after a
+one-cycle reset reads its window check from the carried flags of before the
+reset. The check registers reload in the reset cycle, while the flags are
+cleared only at its end, so the event is sent with records of whatever the
+pipeline holds. ``il_ctl`` never accepts in that cycle and the chip is not
+affected, but the free ``bmc`` and ``small`` tasks allow it. They end before
+its records are sent.
+
 Register counters
 ~~~~~~~~~~~~~~~~~
 
@@ -1488,6 +1619,19 @@ simulation, where the concurrent assertion fired.
      - a window of 0 still counts activity
      - ``hot_count_within_window`` fails at cycle 5 (``hot``)
      - not run
+   * - ``il_ro_buf_copy.sv``
+     - the copy reads the slot after the window slot
+     - ``record_after_release`` fails at cycle 65 (``contents``)
+     - not run
+   * - ``il_ro_buf_zs.sv``
+     - a record of 4k + 1 towers has one code beat too few
+     - ``last_on_event_end`` fails at cycle 71 (``records``)
+     - not run
+   * - ``il_ro_buf_zs.sv``
+     - the record header takes the crossing number one bit higher in the side
+       row
+     - ``record_after_release`` fails at cycle 65 (``contents``)
+     - not run
 
 Simulation
 ~~~~~~~~~~
@@ -1502,6 +1646,12 @@ Not covered
 
 * The alignment and commit proofs are bounded, except for the four probed bits
   of the commit proof. The latency proof is bounded.
+* The readout proofs are bounded. Events with records are in the proof only
+  in the environment of ``RECORDS`` (see `Readout records`_), with L = 4,
+  W = 1 and ``m_axis_tready`` held between slot starts, and only up to the
+  first complete event. Stalls of a single cycle during records, windows of
+  two or three slots and the full build are checked in simulation only, by
+  ``il_ro_buf_prop`` and ``il_ro_buf_chk``.
 * The alignment proof follows links 0, 4 and 8 to 45 cycles, which covers one
   link of each column and each row pair. The other six links are covered to
   30 cycles only.

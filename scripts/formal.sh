@@ -152,15 +152,18 @@ stop_tasks() {
 trap stop_tasks INT TERM
 
 # longest tasks first, by the times of the last run here or else of the last CI run
-slow="ctl_commit bmc 345
-ro_order small 317
+slow="ro_order records 532
+ro_order cover 398
+ro_order small 357
+ctl_commit bmc 345
+ro_order bmc 265
+ro_order contents 241
 lnk_rx_align any 269
 lnk_rx_align link0 220
 lnk_rx_align link4 220
 lnk_rx_align link8 220
 lnk_rx_align wide4 220
-latency bmc 178
-ro_order bmc 140"
+latency bmc 178"
 plan=$(awk -F'\t' -v previous="$previous" -v slow="$slow" '
   BEGIN {
     n = split(slow, lines, "\n")

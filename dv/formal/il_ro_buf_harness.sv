@@ -6,6 +6,8 @@ module il_ro_buf_harness
     parameter  int unsigned HALO          = 2,
     parameter  int unsigned PIPE_DEPTH    = 4,
     parameter  int unsigned DERAND_EVENTS = 4,
+    parameter  bit          RECORDS       = 1'b0,
+    parameter  bit          CONTENTS      = 1'b0,
     localparam int unsigned LINKS         = COLUMNS_PER_WORD * ROWS / TOWERS_PER_WORD
 ) (
     input logic                                                            clk,
@@ -31,6 +33,9 @@ module il_ro_buf_harness
 );
 
   logic first = 1'b1;
+  logic [AXIS_W-1:0] m_axis_tdata;
+  logic m_axis_tvalid;
+  logic m_axis_tlast;
 
   il_slot_if slot ();
   il_cfg_if cfg ();
@@ -47,6 +52,94 @@ module il_ro_buf_harness
   // one reset at the start, since a later one only clears what is checked
   always_comb begin
     assume (rst == first);
+  end
+
+  // Events with records come within reach only in a narrower environment:
+  // slots of nine cycles from the cycle after reset, each released on column
+  // in its second and third cycle, and the only error-free window of the
+  // reduced build (L = 4, W = 1).
+  if (RECORDS) begin : g_records
+    logic [3:0] since;
+    logic started;
+    tag_t slot_tag;
+    logic [SLOT_INDEX_W-1:0] watched_slot;
+    link_status_e [LINKS-1:0] status_q;
+    logic ready_q;
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        started <= 1'b0;
+        since   <= '0;
+      end else if (slot_start) begin
+        started <= 1'b1;
+        since   <= '0;
+      end else if (since != 4'd15) begin
+        since <= since + 1'b1;
+      end
+      if (slot_start) begin
+        slot_tag <= tag;
+      end
+      watched_slot <= watched_slot;
+      status_q <= column_status;
+      ready_q <= m_axis_tready;
+    end
+
+    always_comb begin
+      for (int epoch = 0; epoch < 2; epoch++) begin
+        assume (bank[epoch].readout_latency == LATENCY_W'(4));
+        assume (bank[epoch].readout_window <= WINDOW_W'(1));
+      end
+
+      // slot timing, and il_ctl samples fast commands one cycle after reset
+      assume (!rst || !slot_start);
+      if (!rst && !started) begin
+        assume (slot_start);
+      end
+      if (started) begin
+        assume (slot_start == (since == 4'd8));
+      end
+      assume (!accept || (slot_start && started));
+      if (started && slot_start) begin
+        assume (tag.slot == slot_tag.slot + 1'b1);
+      end
+
+      // il_lnk_rx holds the tag and statuses through a release
+      assume (column_valid == (started && slot_tag.valid && (since == 4'd0 || since == 4'd1)));
+      assume (column_group == ((since == 4'd1) ? WORD_INDEX_W'(1) : '0));
+      assume (column_tag == slot_tag);
+      if (since == 4'd1) begin
+        assume (column_status == status_q);
+      end
+
+      // ready changes only at slot starts, which keeps the depth within reach
+      if (started && !slot_start) begin
+        assume (m_axis_tready == ready_q);
+      end
+      assume (!request);
+    end
+
+    if (CONTENTS) begin : g_contents
+      il_ro_buf_record_prop #(
+          .ROWS      (ROWS),
+          .COLS      (COLS),
+          .HALO      (HALO),
+          .LINKS     (LINKS),
+          .PIPE_DEPTH(PIPE_DEPTH)
+      ) u_record_prop (
+          .clk          (clk),
+          .rst          (rst),
+          .watched_slot (watched_slot),
+          .column_valid (column_valid),
+          .column_group (column_group),
+          .column_tag   (column_tag),
+          .column_code  (column_code),
+          .column_status(column_status),
+          .m_axis_tdata (m_axis_tdata),
+          .m_axis_tvalid(m_axis_tvalid),
+          .m_axis_tready(m_axis_tready),
+          .m_axis_tlast (m_axis_tlast)
+      );
+    end
   end
 
   // every input of the unit is free
@@ -86,10 +179,10 @@ module il_ro_buf_harness
       .cfg          (cfg.unit),
       .column       (column.sink),
       .bus          (bus.target),
-      .m_axis_tdata (),
-      .m_axis_tvalid(),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
-      .m_axis_tlast (),
+      .m_axis_tlast (m_axis_tlast),
       .throttle     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */

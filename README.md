@@ -209,11 +209,23 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   netlists (`GATE_SYN_DIR` and `GATE_STALE_OK=1`). The X in `obj_data` that an
   older netlist without il_ro_buf and il_mon showed in its first frame does
   not appear on the whole design, and its cause was not traced.
-- The readout ordering proof (`ro_order`) is bounded at 17 cycles (18 with a
-  one-event derandomizer). Within that depth only window-error events and
-  drops reach the stream, so events with records are checked only by the
-  same property in the bound checker during simulation. The proof replaces
-  the RAM clock gate with an ungated stand-in.
+- The readout ordering proof (`ro_order`) is bounded. With every input free
+  (`bmc`, 17 cycles, and `small`, 18 cycles with a one-event derandomizer) it
+  ends before any event with records is sent. Events with records are
+  checked by the `records` and `contents` tasks to 74 cycles, where the
+  `cover` task reaches the first complete event with records at cycle 73.
+  These tasks assume a narrower environment than the specification gives:
+  slots of nine cycles, L = 4 and W = 1, every crossing released in the
+  second and third cycle of its slot, and `m_axis_tready` changing only at
+  slot starts. Single-cycle stalls during records, windows of two or three
+  slots, later events and the full build are checked only by `il_ro_buf_prop`
+  and `il_ro_buf_chk` in simulation. The `records`, `small` and `cover` tasks
+  took 9, 6 and 7 minutes on the shared machine, above the five-minute aim.
+  The proof replaces the RAM clock gate with an ungated stand-in.
+- In il_ro_buf alone, an accept in the first cycle after a one-cycle reset
+  reads its window check from flags carried from before the reset and can
+  send records of stale pipeline rows (seen in a trace of the free `ro_order`
+  harness). il_ctl never accepts in that cycle, so the chip does not show it.
 - The other proofs are mostly bounded (depths in `doc/verification.rst`), and
   the CRC is left out of the alignment proof. The il_mon proofs (`mon`) are
   unbounded, but the `counters`, `hot` and `unit` tasks prove by k-induction
