@@ -107,7 +107,7 @@ make pnr           # layout with the OpenROAD flow, of the reduced build or of o
 | CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 1,225 s (20.4 minutes) with 4 proof and 4 simulation jobs, passed, while a power run and a readout run shared the machine (lint 286 s, elab 217 s, test 577 s, coverage 1 s, mutants 646 s, formal 1,209 s) | `make ci` |
 | CI disk peak, `make ci` on a fresh clone with 2 simulation jobs and 1 proof job | fits the free disk that `.ci/run` checks for (5 GiB) | 1.25 GiB in the repository, 0.65 GiB of it compiler cache (10.3 GiB before the mutant copies, passed test builds and proof models were deleted once read) | `make ci` |
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.7% (22.443 mW over 47.005 mW) on the whole design, missed; the SRAM macros take 8.5 mW in both tests (6.3 mW leakage), and without them the ratio is 36.1% (sources before the il_ctl load enable change) | `make power` |
-| synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | 531 of 531 cycles after reset equal to the RTL, no unknown control output and no unknown data under valid, with the test's 8-cycle reset and with a 1-cycle reset (netlist of the sources before the reset of the il_eg_find and il_jet_find flags) | `make gate` |
+| synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | no unknown control output after reset, with the test's 8-cycle reset and with a 1-cycle reset; 528 of 531 cycles equal to the RTL, the other 3 with unknown bits in `obj_data` from the four-state pessimism listed in the known issues, so the run fails | `make gate` |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 685,389 cells, 207,474 µm² with 49 SRAM macros, worst setup slack +605.8 ps (il_out_fmt), no negative slack; 4,836 clock gates with 124,532 of 125,248 flip-flops behind one; every array above 4,096 bits in a macro (sources before the il_ctl answer and interrupt registers got load enables) | `make synth` |
 | layout of a unit whole, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | il_ctl: 22,955 cells, 3,284 µm², 43.7% utilization, 22,896 of 22,896 nets routed, 0 DRC violations, setup +154.0 / +381.1 ps, hold +23.0 / +11.1 ps (WC / BC), 5,838 s, 7.8 GB peak (sources before the il_ctl load enable change); no other unit laid out | `make pnr BLOCK=il_ctl` |
 
@@ -202,13 +202,19 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   pnr`, 674 s), and a run of the whole flow on the current reduced build
   passed floorplan and was stopped in global placement to free the machine,
   so no layout of the design with macros exists.
-- `make gate` has not been run since il_eg_find and il_jet_find gave their
-  live and quiet flags a reset, because the whole design has not been
-  synthesized since. The replay passes with the same counts on the earlier
-  netlist with those two units replaced by their `make synth BLOCK=...`
-  netlists (`GATE_SYN_DIR` and `GATE_STALE_OK=1`). The X in `obj_data` that an
-  older netlist without il_ro_buf and il_mon showed in its first frame does
-  not appear on the whole design, and its cause was not traced.
+- `make gate` fails on the current whole-design netlist: every control output
+  is known after reset, but `obj_data` has unknown bits in 3 cycles of the
+  first frame (smoke cycles 322 to 324, and cycles 315 to 317 with a 1-cycle
+  reset). The source is the un-reset data register `window_et[4][12][6]` of
+  il_eg_find, which holds its start-up X while its tower's nonzero flag is 0.
+  Synthesis folded the nonzero mask into the adder of the cluster sum, and in
+  one cell of it (an OA21 gate) that X meets its own inverse, so four-state
+  simulation gives X where the logic gives 0. Evaluated over all 2^21 values
+  of the unknown inputs, that sum bit is 0 as in the RTL, so this is not a
+  design fault, and whether it appears depends on how ABC maps the masked
+  adder (earlier netlists failed, passed and failed again). Other data
+  registers behind a reset flag were not searched for the same effect, and no
+  replay from random start-up values has been built.
 - The readout ordering proof (`ro_order`) is bounded. With every input free
   (`bmc`, 17 cycles, and `small`, 18 cycles with a one-event derandomizer) it
   ends before any event with records is sent. Events with records are
