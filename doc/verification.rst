@@ -998,6 +998,12 @@ register that holds its unconstrained initial value.
        the environment given under `Readout records`_
    * - ``il_ro_buf_prop.sv``
      - readout order, header and record framing checker
+   * - ``il_ro_buf_clock_gate.sv``
+     - ungated stand-in for ``il_clock_gate``, used by every proof that holds
+       a RAM wrapper, so that no proof has a derived clock
+   * - ``il_l1calo_ungated.f``
+     - the file list of ``rtl/il_l1calo.f`` with that stand-in, read by the
+       alignment and latency proofs
    * - ``il_ro_buf_record_prop.sv``
      - record contents of one slot chosen by the solver, proofs only
    * - ``il_mon_harness.sv``

@@ -16,6 +16,8 @@ prep -top il_l1calo_harness
 
 [files]
 rtl
+dv/formal/il_l1calo_ungated.f
+dv/formal/il_ro_buf_clock_gate.sv
 dv/formal/il_apb_assume.sv
 dv/formal/il_l1calo_harness.sv
 dv/formal/il_slot_ref.sv
@@ -24,7 +26,7 @@ dv/formal/il_latency_prop_bind.sv
 
 [file latency.f]
 --no-synthesis-define
--f rtl/il_l1calo.f
+-f il_l1calo_ungated.f
 il_apb_assume.sv
 il_l1calo_harness.sv
 il_slot_ref.sv

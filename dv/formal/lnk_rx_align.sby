@@ -32,6 +32,8 @@ wide4: prep -top il_lnk_rx_harness
 
 [files]
 rtl
+dv/formal/il_l1calo_ungated.f
+dv/formal/il_ro_buf_clock_gate.sv
 dv/formal/il_apb_assume.sv
 dv/formal/il_l1calo_harness.sv
 dv/formal/il_lnk_rx_harness.sv
@@ -41,7 +43,7 @@ dv/formal/il_lnk_rx_prop.sv
 
 [file lnk_rx_align.f]
 --no-synthesis-define
--f rtl/il_l1calo.f
+-f il_l1calo_ungated.f
 il_apb_assume.sv
 il_l1calo_harness.sv
 il_lnk_rx_harness.sv

@@ -227,7 +227,8 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   slots, later events and the full build are checked only by `il_ro_buf_prop`
   and `il_ro_buf_chk` in simulation. The `records`, `small` and `cover` tasks
   took 9, 6 and 7 minutes on the shared machine, above the five-minute aim.
-  The proof replaces the RAM clock gate with an ungated stand-in.
+  The proof replaces the RAM clock gate with an ungated stand-in, as the
+  alignment, latency, counter and il_mon proofs do.
 - In il_ro_buf alone, an accept in the first cycle after a one-cycle reset
   reads its window check from flags carried from before the reset and can
   send records of stale pipeline rows (seen in a trace of the free `ro_order`
