@@ -109,7 +109,7 @@ make pnr           # layout with the OpenROAD flow, of the reduced build or of o
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.7% (22.443 mW over 47.005 mW) on the whole design, missed; the SRAM macros take 8.5 mW in both tests (6.3 mW leakage), and without them the ratio is 36.1% (sources before the il_ctl load enable change) | `make power` |
 | synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | no unknown control output after reset, with the test's 8-cycle reset and with a 1-cycle reset; 528 of 531 cycles equal to the RTL, the other 3 with unknown bits in `obj_data` from the four-state pessimism listed in the known issues, so the run fails | `make gate` |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 685,389 cells, 207,474 µm² with 49 SRAM macros, worst setup slack +605.8 ps (il_out_fmt), no negative slack; 4,836 clock gates with 124,532 of 125,248 flip-flops behind one; every array above 4,096 bits in a macro (sources before the il_ctl answer and interrupt registers got load enables) | `make synth` |
-| layout of a unit whole, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | il_ctl: 22,955 cells, 3,284 µm², 43.7% utilization, 22,896 of 22,896 nets routed, 0 DRC violations, setup +154.0 / +381.1 ps, hold +23.0 / +11.1 ps (WC / BC), 5,838 s, 7.8 GB peak (sources before the il_ctl load enable change); no other unit laid out | `make pnr BLOCK=il_ctl` |
+| layout of a unit whole, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | il_ctl: 23,290 cells, 3,315 µm², 43.7% utilization, 23,227 of 23,227 nets routed, 0 DRC violations, setup +127.3 / +367.3 ps, hold +23.0 / +11.1 ps (WC / BC), 5,241 s, 9.6 GB peak; no other unit laid out | `make pnr BLOCK=il_ctl` |
 
 Per unit, from the same `make synth` run (flip-flops include the
 configuration banks in il_ctl and the link buffers in il_lnk_rx):
@@ -181,13 +181,12 @@ check that does not yet pass. Tests that fail are listed with their reasons in
 - `make synth` reports a hold slack of −4.4 ps with an ideal clock before hold
   repair. Hold is checked again after layout.
 - Layout: only il_ctl has been routed (`make pnr BLOCK=il_ctl`, passed at
-  both corners, from the sources before its answer, interrupt and slot number
-  registers were given load enables). il_out_fmt, il_esum, il_jet_find,
+  both corners). il_out_fmt, il_esum, il_jet_find,
   il_eg_find and il_obj_sort, the other units under 40,000 cells, have not
-  been laid out, because the il_ctl run took 98 minutes on two cores of the
-  shared machine. The flow's own synthesis inserts no clock gates, so the
-  routed il_ctl has 20,858 cells after synthesis where `make synth` has 9,737,
-  and a unit laid out alone has the chip's port delays on every port. The
+  been laid out, because each il_ctl run took about 90 minutes on two cores
+  of the shared machine. The flow's own synthesis inserts no clock gates, so
+  the routed il_ctl holds more than twice the cells of `make synth`, and a
+  unit laid out alone has the chip's port delays on every port. The
   larger units (il_lnk_rx, il_twr_cal, il_ro_buf, il_mon) have no layout at
   full size. The second run of the reduced
   build (sources from before the readout and monitoring units were in the
