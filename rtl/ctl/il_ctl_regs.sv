@@ -69,6 +69,7 @@ module il_ctl_regs
   logic                      commit_count_clear;
   logic                      refused_count_clear;
   logic                      irq_q;
+  logic                      commit_request_load;
   logic                      interrupt_load;
 
   for (genvar i = 0; i < APB_DATA_W / 8; i++) begin : g_byte_mask
@@ -317,8 +318,9 @@ module il_ctl_regs
   assign commit_count_load = commit_count_clear || commit;
   assign refused_count_load = refused_count_clear || refuse;
 
-  // request and interrupt registers, which change only on a control write or a
-  // cause (a commit included)
+  // the request changes only on a control write or a commit, and the interrupt
+  // registers only on a control write or a cause
+  assign commit_request_load = control_write || commit;
   assign interrupt_load = control_write || |irq_set;
 
   always_ff @(posedge clk) begin
@@ -335,8 +337,10 @@ module il_ctl_regs
       irq_q <= 1'b0;
     end else begin
       shadow_q <= shadow_d;
-      if (interrupt_load) begin
+      if (commit_request_load) begin
         commit_request_q <= commit_request_d;
+      end
+      if (interrupt_load) begin
         irq_status_q <= irq_status_d;
         irq_enable_q <= irq_enable_d;
         irq_q <= |(irq_status_d & irq_enable_d);
