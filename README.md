@@ -102,7 +102,7 @@ make pnr           # layout with the OpenROAD flow, of the reduced build or of o
 | link faults and monitoring: CRC errors, crossing-number mismatches, skews of 0 to 8 words on every link, a link that drops and returns | statuses, counters, `LINK_STATUS` with skew and the interrupt as the model, realignment at the next crossing-zero | 205 of 205 frames exact, 741 register accesses and 5 interrupt checks as the model | `make test TESTS=top/monitor_links` |
 | the six monitoring tests (links, hot towers, self-check, spy buffer, injection, reset) | every frame and register read as the model | 997 of 997 frames exact, 7,470 register accesses as the model, at most 2 wait states | `make test TESTS="top/monitor_links top/monitor_hot top/monitor_selfcheck top/monitor_spy top/monitor_inject top/monitor_reset"` |
 | a working day at once: occupancy shifts, menu retunes, link faults, accepts with backpressure, monitoring reads and clears, a restart | every frame, event, read and `irq` check as the model | 4,000 of 4,000 frames exact, 96 events and 165 records exact, 2,987 register accesses, 479 `irq` checks | `make test TESTS=top/soak` |
-| RTL coverage, all tests | 90% of lines and branches, every cover point | 98.1% of lines (2,258 of 2,302), 98.5% of branches (949 of 963), 31 of 31 cover points hit, from the 70 tests of the CI run | `make ci` (coverage phase) |
+| RTL coverage, all tests | 90% of lines and branches, every cover point | 98.1% of lines (2,259 of 2,303), 98.5% of branches (951 of 965), 31 of 31 cover points hit, from the 70 tests of the CI run | `make ci` (coverage phase) |
 | mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
 | CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 1,309 s (21.8 minutes) with 4 proof and 4 simulation jobs, passed (lint 150 s, elab 101 s, test 514 s with 70 tests, coverage 2 s, mutants 552 s, formal 1,308 s with 25 tasks) | `make ci` |
 | CI disk peak, `make ci` on a fresh clone with 2 simulation jobs and 1 proof job | fits the free disk that `.ci/run` checks for (5 GiB) | 1.25 GiB in the repository, 0.65 GiB of it compiler cache (10.3 GiB before the mutant copies, passed test builds and proof models were deleted once read) | `make ci` |
