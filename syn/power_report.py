@@ -9,6 +9,8 @@ from pathlib import Path
 
 TARGET_RATIO = 0.40
 GROUPS = ("Clock", "Sequential", "Combinational", "Macro", "Total")
+UNITS = ("u_lnk_rx", "u_twr_cal", "u_eg_find", "u_jet_find", "u_esum", "u_obj_sort", "u_out_fmt",
+         "u_ro_buf", "u_mon", "u_ctl")
 CYCLES_PER_CROSSING = 9
 WINDOW = re.compile(r"power window: cycles (\d+) to (\d+), (\d+) crossings, outputs compared in "
                     r"(\d+) cycles, (\d+) mismatches$")
@@ -40,6 +42,22 @@ def read_power(case):
             if not isinstance(value, (int, float)):
                 raise ReportError(f"{path}: {group} has no {part} power")
         power[group] = groups[group]
+    return power
+
+
+def read_units(case):
+    path = case / "units.json"
+    try:
+        rows = json.loads(read_text(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path} cannot be parsed: {error}") from error
+    power = {}
+    for row in rows:
+        if row.get("name") in UNITS and isinstance(row.get("total"), (int, float)):
+            power[row["name"]] = row
+    missing = [unit for unit in UNITS if unit not in power]
+    if missing:
+        raise ReportError(f"{path} has no power for {', '.join(missing)}")
     return power
 
 
@@ -113,6 +131,7 @@ def main():
             window = read_window(case)
             results[name] = {
                 "power": read_power(case),
+                "units": read_units(case),
                 "annotation": read_annotation(case),
                 "window": window,
                 "span": last - first,
@@ -149,6 +168,28 @@ def main():
     widths = [max(len(str(row[i])) for row in [header] + rows) for i in range(len(header))]
     for row in [header, ["-" * width for width in widths]] + rows:
         lines.append("  ".join(str(value).rjust(width) if index else str(value).ljust(width)
+                               for index, (value, width) in enumerate(zip(row, widths))).rstrip())
+
+    # per unit, with its clock gates and macros, and what lies outside the units
+    lines += ["", "unit power in mW (internal + switching, leakage, total)"]
+    unit_rows = [["unit"] + [f"{name}_{part}" for name in args.cases
+                             for part in ("dynamic", "leakage", "total")]]
+    for unit in UNITS + ("top",):
+        row = [unit]
+        for name in args.cases:
+            if unit == "top":
+                total = results[name]["power"]["Total"]
+                units = results[name]["units"].values()
+                part = {key: total[key] - sum(entry[key] for entry in units)
+                        for key in ("internal", "switching", "leakage", "total")}
+            else:
+                part = results[name]["units"][unit]
+            row += [watts(part["internal"] + part["switching"]), watts(part["leakage"]),
+                    watts(part["total"])]
+        unit_rows.append(row)
+    widths = [max(len(row[i]) for row in unit_rows) for i in range(len(unit_rows[0]))]
+    for row in unit_rows[:1] + [["-" * width for width in widths]] + unit_rows[1:]:
+        lines.append("  ".join(value.rjust(width) if index else value.ljust(width)
                                for index, (value, width) in enumerate(zip(row, widths))).rstrip())
 
     low, full = (results[name]["power"]["Total"]["total"] for name in args.cases)
