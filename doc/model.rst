@@ -234,7 +234,9 @@ of the accept's slot, whose bank gives L and W. The readout keeps the slot
 records since the last reset by slot index, so a window slot is in error when
 s − x is outside 4 to ``PIPE_DEPTH`` − 32 or its record is missing (before the
 start) or carries no crossing (draining). Each accept takes the next event
-number, counted from 0 after every reset. Once the link receivers have run,
+number, counted from 0 after every reset. An accept whose window is in error fits
+when one more crossing fits, and when it is dropped it is counted only as a
+drop. Once the link receivers have run,
 the records of each event are built from the crossing of each window slot: the
 status of every link and the raw core codes of the good links, in tower order.
 
@@ -348,9 +350,6 @@ Where the specification leaves a choice, the model takes the reading below.
    * - accepts less than three slots apart
      - not pinned down (a record may be lost), the generator stops unless the
        case is lossy, where each such record is written as intact or lost
-   * - dropped accept whose window is in error
-     - not pinned down (size of the event and the window error count), the
-       generator stops
    * - window of crossings from before a restart, read after the next
        crossing-zero
      - not pinned down (whether the window lies before the start), the

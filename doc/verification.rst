@@ -618,28 +618,34 @@ with the same name.
      - a write of 1 to one ``IRQ_STATUS`` bit swept one cycle at a time across
        the window of a new cause, for ``LINK_ERROR`` (11 points) and
        ``HOT_TOWER`` (15 points), each against a cause of the same bit and of
-       the other bit, and every bit cleared after each point
+       the other bit, with ``IRQ_ENABLE`` set to the raised bit where both
+       causes are of one bit and to the written bit otherwise, and every bit
+       cleared after each point
      - the other bit's cause kept and the written bit clear in every read, the
        same bit set or clear exactly where the write completes before the
-       window or after it, and 0 after each clear of every bit
+       window or after it, 0 after each clear of every bit, and ``irq`` in
+       every cycle where the model pins it down (3,441 of 4,689 cycles)
    * - ``monitor_meet_irq_mon``
      - as ``monitor_meet_irq`` for ``SELFCHECK`` (15 points, plane 2 forced
        low in self-check mode) and ``SPY_DONE`` (15 points, an immediate
-       capture armed 16 slots ahead), with ``IRQ_ENABLE`` set to the raised
-       bit where both causes are of one bit and to the written bit otherwise
-     - as ``monitor_meet_irq``, and ``irq`` in every cycle where the model
-       pins it down (12,447 of 13,905 cycles)
+       capture armed 16 slots ahead)
+     - as ``monitor_meet_irq`` (12,447 of 13,905 cycles of ``irq``)
    * - ``monitor_meet_irq_ctl``
      - the same for ``COMMIT_DONE`` (8 points, a resync three slots after a
        ``COMMIT_REQUEST`` write) and ``CZ_IGNORED`` (8 points, a crossing-zero
        at phase 4)
-     - as ``monitor_meet_irq_mon`` (2,324 of 2,736 cycles of ``irq``)
+     - as ``monitor_meet_irq`` (2,324 of 2,736 cycles of ``irq``)
    * - ``monitor_meet_irq_ro``
      - the same for ``WINDOW_ERROR`` (9 points, L 1 with the stream free) and
        ``DERAND_OVERFLOW`` (9 points, the stream held and the derandomizer
-       filled), each against a cause of the same bit and a ``CZ_IGNORED``
-       cause
-     - as ``monitor_meet_irq_mon`` (1,752 of 2,268 cycles of ``irq``), and
+       filled), each against a cause of the same bit, a ``CZ_IGNORED`` cause
+       and a cause of the other readout bit. For the last two sweeps each point
+       holds the stream and fills the derandomizer with window errors at L 1,
+       to one crossing short of full where ``WINDOW_ERROR`` comes first and to
+       full where ``DERAND_OVERFLOW`` does, with the stream released and
+       drained before the window error. Every drop there is of an accept whose
+       window is in error.
+     - as ``monitor_meet_irq`` (35,253 of 36,045 cycles of ``irq``), and
        every event as the model gives it
    * - ``monitor_meet_select``
      - as ``monitor_meet_inject`` with ``INJECT_CTRL.ENABLE`` set throughout
@@ -726,7 +732,8 @@ name written with ``--geometry reduced``.
        ``monitor_meet_irq_ctl``, ``monitor_meet_irq_ro``,
        ``monitor_meet_select``
      - the full-build cases at reduced size, with the derandomizer of
-       ``monitor_meet_irq_ro`` filled by 16 accepts at L 4 and W 1
+       ``monitor_meet_irq_ro`` filled by 16 accepts at L 4 and W 1, and by
+       15 or 16 window errors for the readout causes against each other
      - as in the full build
    * - ``monitor_small``
      - link counters and status, hot towers, a spy capture from a link base

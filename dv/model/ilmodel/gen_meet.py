@@ -19,6 +19,9 @@ IRQ_HOT_OFFSETS = range(mon.HOT_FIRST - 4, mon.HOT_LAST + 2)
 # crossing N from o = -7 to o = -2. The sweep adds one offset on each side.
 INJECT_OFFSETS = range(-9, 1)
 
+# slot blocks from the release of a held stream to the block by which it must have drained
+RELEASE_BLOCKS = 12
+
 HOT_WINDOW = 8
 
 
@@ -165,6 +168,23 @@ def monitor_meet_inject():
 
 # clearing writes of IRQ_STATUS against a new cause
 
+def watch_irq(plan, numbers):
+    """irq checked in every cycle of the blocks where the model pins it down, each block
+    once."""
+    watched = plan.__dict__.setdefault("irq_watched", set())
+    for number in numbers:
+        if number not in watched:
+            watched.add(number)
+            plan.at(number, lambda slot: [mon.check_irq(slot, phase, optional=True)
+                                          for phase in range(geo.PHASES)])
+
+
+def irq_note(monitor):
+    return (f"IRQ_STATUS reads: {monitor.irq_reads['checked']} exact, "
+            f"{monitor.irq_reads['masked']} masked; irq: {monitor.irq_pins['pinned']} cycles "
+            f"checked, {monitor.irq_pins['open']} open")
+
+
 def hot_crossing(rng):
     """One active core tower of the lowest code, so a window of one crossing makes it hot."""
     raw = traffic.empty()
@@ -184,9 +204,9 @@ def monitor_meet_irq():
     link = int(rng.integers(0, geo.LINKS))
     case.notes.append(f"CRC errors on link {link}, a window of one crossing with threshold 1")
 
-    # each point: a cause of bit A three crossings ahead, the new cause of bit B in crossing
-    # N, a write of 1 to bit A swept across the window of B, a read after both, then every
-    # bit cleared and read as 0
+    # each point: IRQ_ENABLE set to the bit that the point moves, a cause of bit A three
+    # crossings ahead, the new cause of bit B in crossing N, a write of 1 to bit A swept across
+    # the window of B, a read after both, then every bit cleared and read as 0
     link_error = regs.IRQ_LINK_ERROR
     hot_tower = regs.IRQ_HOT_TOWER
     points = [(link_error, link_error, offset) for offset in IRQ_LINK_OFFSETS]
@@ -205,13 +225,17 @@ def monitor_meet_irq():
                 plan.at(number, link_fault(case, "crc", link))
             else:
                 plan.raw[number] = hot_crossing(rng)
+        enable = caused if cleared == caused else cleared
+        plan.access(first, 0, "write", regs.IRQ_ENABLE, enable, err=0)
         plan.access(event, offset, "write", regs.IRQ_STATUS, cleared, err=0)
         plan.access(first + 8, 0, "read", regs.IRQ_STATUS)
         plan.access(first + 9, 0, "write", regs.IRQ_STATUS, 0xFF, err=0)
         plan.access(first + 9, 4, "read", regs.IRQ_STATUS, 0, 0)
         reads.append((cleared, caused, offset, first + 8))
+    count = 2 + period * len(points)
+    watch_irq(plan, range(1, count))
     base = len(case.stim.blocks())
-    plan.emit(traffic.empty, 2 + period * len(points))
+    plan.emit(traffic.empty, count)
     stop(case, traffic.empty())
     case.stim.read(regs.IRQ_STATUS, 0, 0)
     case.stim.end(24)
@@ -246,8 +270,7 @@ def monitor_meet_irq():
     for key, (low, high, exact, masked) in summary.items():
         case.notes.append(f"{key}: {exact + masked} writes set up {low} to {high} cycles after "
                           f"t(N), {exact} reads exact, {masked} with the bit open")
-    case.notes.append(f"IRQ_STATUS reads: {monitor.irq_reads['checked']} exact, "
-                      f"{monitor.irq_reads['masked']} masked")
+    case.notes.append(irq_note(monitor))
     case.notes.append(monitor.note())
     return case
 
@@ -307,9 +330,7 @@ def sweep_irq(case, plan, causes, points, start=0):
         plan.access(read, 0, "read", regs.IRQ_STATUS)
         plan.access(read + 1, 0, "write", regs.IRQ_STATUS, 0xFF, err=0)
         plan.access(read + 1, 4, "read", regs.IRQ_STATUS, 0, 0)
-        for number in range(block, read + 2):
-            plan.at(number, lambda slot: [mon.check_irq(slot, phase, optional=True)
-                                          for phase in range(geo.PHASES)])
+        watch_irq(plan, range(block, read + 2))
         reads.append((cleared, caused, offset, late, read))
         block = read + 2
     return reads, block
@@ -357,10 +378,7 @@ def check_irq_reads(case, causes, reads, base):
     for key, (low, high, exact, masked) in summary.items():
         case.notes.append(f"{key}: {exact + masked} writes set up {low} to {high} cycles after "
                           f"t(b), {exact} reads exact, {masked} with the bit open")
-    monitor = case.model.monitor
-    case.notes.append(f"IRQ_STATUS reads: {monitor.irq_reads['checked']} exact, "
-                      f"{monitor.irq_reads['masked']} masked; irq: {monitor.irq_pins['pinned']} "
-                      f"cycles checked, {monitor.irq_pins['open']} open")
+    case.notes.append(irq_note(case.model.monitor))
 
 
 def irq_case_end(case, notes):
@@ -493,6 +511,41 @@ def monitor_meet_irq_ro():
         done, block = sweep_irq(case, plan, causes, [point], start=block)
         reads += done
 
+    # the two readout causes against each other, still with L 1. Each point holds the stream
+    # from a drained block and fills the derandomizer with window errors of one crossing, to
+    # one short of full where WINDOW_ERROR comes first and to full where DERAND_OVERFLOW does.
+    # In the second case the stream is released and drained again before the window error.
+    holds = []
+
+    def drained_accept(plan, block):
+        holds[-1][1] = base + block - RELEASE_BLOCKS
+        drained.append(base + block - 1)
+        accept(plan, block)
+
+    after_drop = {"DERAND_OVERFLOW": causes["DERAND_OVERFLOW"],
+                  "WINDOW_ERROR": Cause("WINDOW_ERROR", regs.IRQ_WINDOW_ERROR, 1, 4,
+                                        drained_accept, lead=RELEASE_BLOCKS)}
+    cross = [(causes, point) for point in irq_points([("WINDOW_ERROR", "DERAND_OVERFLOW")],
+                                                     causes)]
+    cross += [(after_drop, point) for point in irq_points([("DERAND_OVERFLOW", "WINDOW_ERROR")],
+                                                          causes)]
+    first_cross = block
+    for table, point in cross:
+        drained.append(base + block)
+        holds.append([base + block, None])
+        fills = capacity - (point[0] == "WINDOW_ERROR")
+        for number in range(fills):
+            accept(plan, block + 1 + 3 * number)
+        block += 3 * fills - 1
+        plan.access(block, 0, "write", regs.IRQ_STATUS, 0xFF, err=0)
+        plan.access(block, 4, "read", regs.IRQ_STATUS, 0, 0)
+        done, block = sweep_irq(case, plan, table, [point], start=block + 1)
+        reads += done
+        if holds[-1][1] is None:
+            holds[-1][1] = base + block
+            block += RELEASE_BLOCKS
+    watch_irq(plan, range(first_cross, block))
+
     # L and W that read a window, committed, then the stream held from a drained block and
     # filled with accepts three slots apart, so every later accept is dropped
     plan.access(block, 0, "write", regs.READOUT, readout_value(latency, window), err=0)
@@ -513,12 +566,14 @@ def monitor_meet_irq_ro():
     plan.emit(traffic.empty, block)
     stop_slot(case, rng)
     ready = case.readout.ready
-    ready.holds = ((base + hold, blocks(case)),)
+    ready.holds = tuple(tuple(pair) for pair in holds) + ((base + hold, blocks(case)),)
     waiting_blocks(case, 2, "waiting, stream released")
     case.stim.idle(case.drain_cycles([window] * fills, "always"))
     ready.drained = tuple(drained) + (blocks(case),)
     waiting_blocks(case, 2, "stream drained")
-    irq_case_end(case, [f"READOUT L 1 W 1 for the window errors, then L {latency} W {window} "
+    irq_case_end(case, [f"READOUT L 1 W 1 for the window errors, the stream held over "
+                        f"{len(holds)} fills of {capacity - 1} or {capacity} window errors for "
+                        f"the readout causes against each other, then L {latency} W {window} "
                         f"with the stream held from block {base + hold} and {fills} accepts "
                         "kept before the drops"])
     case.run()

@@ -198,9 +198,7 @@ class Readout:
         else:
             fits = True
         if not fits:
-            if error:
-                raise StimulusError(f"cycle {cycle}: a dropped accept with a window error is "
-                                    "not pinned down")
+            # a dropped accept counts only as a drop, also when its window is in error
             event.dropped = True
             self.drop_pending = True
             self.count(RO_DROP_COUNT, cycle)
