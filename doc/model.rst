@@ -265,15 +265,16 @@ as intact or lost, because the specification does not say which rows are
 overwritten.
 
 ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT`` and ``RO_WINDOW_ERROR_COUNT`` are not
-pinned down from t(s) to t(s) + 5 after an accept at t(s), and the
-``IRQ_STATUS`` causes of the accept are taken bit by bit as described under
+pinned down from t(s) + 1 to t(s) + 4 after an accept at t(s). A read that
+completes by t(s) gives the value before the accept, and one that completes
+from t(s) + 5 the value after it. The ``IRQ_STATUS`` causes of the accept are taken bit by bit as described under
 Monitoring. ``RO_WATERMARK`` is read and
 written as a plain register. Outside a schedule, ``RO_OCCUPANCY`` and
 ``RO_THROTTLE_COUNT`` follow the stream timing, and an access to them stops
 the generator. A read of the readout range may also be placed in a slot
 block. It is given one to seven wait states, as in the monitoring range, and is
 written only where its register holds one value over every cycle in which it
-can complete, so a counter is read at least six cycles after an accept.
+can complete, so a counter read completes by t(s) or from t(s) + 5.
 In-block writes to the readout range and in-block reads of ``RO_OCCUPANCY``
 and ``RO_THROTTLE_COUNT`` stop the generator. ``RO_WATERMARK`` resets to H
 3 * ``DERAND_EVENTS`` and Lw 2 * ``DERAND_EVENTS`` (48 and 32 in the full

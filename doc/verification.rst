@@ -667,11 +667,15 @@ with the same name.
        with ``random`` ready. Every third block has a monitoring access,
        ``IRQ_STATUS`` and the counters are read and cleared, hot-tower
        windows run, three spy captures are made (test pulse, first link
-       error, immediate) and one crossing-zero comes at phase 5. The first
-       run ends in a restart with events held and accepts in its drain,
-       followed by a commit while waiting and new skews.
+       error, immediate) and one crossing-zero comes at phase 5. Plane 2 is
+       forced low for one crossing with a candidate in self-check mode. The
+       readout counters are read on both sides of the window of every fourth
+       accept. The first run ends in a restart with events held and accepts
+       in its drain, followed by a commit while waiting and new skews.
      - every frame, event and record exact, every access and ``irq`` check
-       as the model gives them
+       as the model gives them, the mismatch in ``SELFCHECK_STATUS`` bit 1,
+       ``SELFCHECK_COUNT`` and ``IRQ_STATUS.SELFCHECK``, and each readout
+       counter read with the value before its accept and after it
 
 Every readout test reads ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``,
 ``RO_WINDOW_ERROR_COUNT``, ``RO_WATERMARK`` and ``IRQ_STATUS`` at the end.
@@ -690,14 +694,29 @@ those records.
 The soak generator (``dv/model/ilmodel/gen_soak.py``) lays out the slot
 blocks of a day first and then books the accesses into them, keeping reads of
 ``IRQ_STATUS`` and the control counters eight blocks behind every crossing with
-a link error and away from accepts, commits and crossing-zeros. It builds the
+a link error or a forced self-check mismatch and away from accepts, commits and
+crossing-zeros. It builds the
 day twice from its seed and adds ``irq`` checks in the second build wherever the
 first run of the model pins the output down. With ``random`` ready the model
 takes every accept as kept, so the generator stops with an error unless the
 derandomizer would still hold every event with a sink that takes one beat in
 three cycles and starts each event 64 cycles after its accept. This is an
-assumption on the stream, which the specification does not time. Self-check
-mode never sees a mismatch in these tests, because no flags are forced.
+assumption on the stream, which the specification does not time.
+
+The self-check mismatch is forced after the first commit of a run that sets
+self-check mode with a threshold that a single core tower can reach under the
+retuned menu (run 0 of ``soak`` and run 1 of ``soak_short`` in the full build,
+run 1 of both in the reduced build). The crossing holds
+that one tower, the three crossings on each side of it are empty, and a
+``force_flags`` line holds the flags of plane 2 low over its flag cycles. In
+self-check mode every plane has the same threshold and is enabled, so the
+specification gives no way to make the planes differ at the ports. The
+generator stops unless the day has exactly one mismatch, and the first run's
+sticky bit and counter are cleared while the slot waits. Each pair of readout
+counter reads is placed around an accept at t(s): one set up at phase 1 of the
+slot before, which completes by t(s), and one set up at phase 3 of the accept's
+slot, which completes from t(s) + 5. The pairs take ``RO_ACCEPT_COUNT`` twice
+as often as ``RO_WINDOW_ERROR_COUNT`` and ``RO_DROP_COUNT``.
 
 A failing test stays in the list and is entered in ``dv/known_failures.txt``
 with its reason.

@@ -2,13 +2,16 @@ import numpy as np
 
 from . import geometry as geo
 from . import monitor as mon
+from . import physics
 from . import regs
+from . import traffic
 from .case import ALL_LINKS
 from .chip import ModelError
-from .gen_monitor import TEST_PULSE, link_registers, rates, spy_control
+from .gen_monitor import TEST_PULSE, committed, link_registers, rates, spy_control
 from .gen_power import full_crossing, low_crossing
 from .gen_readout import ACCEPT, ReadoutCase, accept_gaps, readout_value
-from .readout import RO_ACCEPT_COUNT, RO_DROP_COUNT, RO_WINDOW_ERROR_COUNT, Ready
+from .readout import (ACCEPT_FIRST, ACCEPT_LAST, RO_ACCEPT_COUNT, RO_DROP_COUNT,
+                      RO_WINDOW_ERROR_COUNT, Ready)
 
 SOAK_TESTS = {}
 
@@ -21,9 +24,25 @@ FAULT_EPISODE = 30
 POLL_EVERY = 3
 IRQ_EVERY = 10
 IRQ_PHASE = 2
+READOUT_EVERY = 4
+
+# A readout read set up at phase p completes in cycles t + p + 2 to t + p + 8, so one at phase
+# 1 of the slot before an accept at t(s) completes by t(s), before the counters can change,
+# and one at phase 3 of the accept slot from t(s) + 5, after they have.
+BEFORE_PHASE = 1
+AFTER_PHASE = 3
+SELFCHECK = 1 << 8
+
+# plane 2 is forced low from phase 0 two slots after the crossing for 27 cycles, which covers
+# its flag cycles t(N) + 20 to t(N) + 41 and touches those of the two crossings on each side
+FORCE_PLANE = 2
+FORCE_DELAY = 2
+FORCE_CYCLES = 27
+FORCE_QUIET = 3
 
 # A read of IRQ_STATUS is not pinned down for 63 cycles after a crossing with a link error, so
-# reads and clears keep this many blocks behind every such crossing.
+# reads and clears keep this many blocks behind every such crossing and every forced
+# self-check mismatch.
 LINK_ERROR_BLOCKS = 8
 
 # The model takes an accept as kept whenever the stream runs, so the generator checks that the
@@ -31,6 +50,22 @@ LINK_ERROR_BLOCKS = 8
 # the random pattern's one beat in two, and starts an event only COPY_CYCLES after its accept.
 DRAIN_CYCLES = 3
 COPY_CYCLES = 64
+
+
+def candidate(rng, settings):
+    """One core tower with an EM code that gives it the class of the self-check threshold
+    under the retuned menu, so that every plane flags its region, or None where the menu
+    gives no tower that class."""
+    for _ in range(20):
+        row = int(rng.integers(geo.HALO, geo.ROWS - geo.HALO))
+        column = int(rng.integers(geo.HALO, geo.COLS - geo.HALO))
+        for code in rng.permutation(np.arange(1, 0xFF)):
+            raw = traffic.empty()
+            traffic.put(raw, row, column, int(code))
+            result = physics.process(raw, np.zeros(geo.LINKS, dtype=np.int64), settings)
+            if result.region_eflag.reshape(geo.PLANES, -1)[1].any():
+                return raw
+    return None
 
 
 def test(function):
@@ -65,10 +100,15 @@ class Day:
         self.accept_blocks = set()
         self.error_blocks = set()
         self.commit_blocks = []
+        self.selfcheck_commits = []
+        self.forced = []
+        self.readout_pairs = []
+        self.silent_blocks = set()
+        self.shadow = {}
         self.accepts = []
         self.counts = {"retunes": 0, "shadow writes": 0, "refused writes": 0,
                        "in-block monitoring accesses": 0, "IRQ_STATUS accesses": 0,
-                       "spy captures": 0, "link errors": 0}
+                       "spy captures": 0, "link errors": 0, "readout counter reads": 0}
         self.groups = self.gen.reconfig_groups(self.rng)
         self.pick_links()
 
@@ -120,6 +160,8 @@ class Day:
                              comment=f"run {segment}, crossing {number}, {mode}"
                              if number % 50 == 0 or fc else "")
             block = self.add(slot, segment, True)
+            if silent:
+                self.silent_blocks.add(block)
             if fc:
                 self.cz_blocks.add(block)
             for action in faults["edit"].get(number, ()):
@@ -206,7 +248,7 @@ class Day:
         self.case.apb_write(self.slots[block], phase, address, data, err=err)
 
     def read(self, block, phase, address, data=None, err=None):
-        self.case.apb_read(self.slots[block], phase, address, data, err)
+        return self.case.apb_read(self.slots[block], phase, address, data, err)
 
     def quiet(self, block):
         """A block in which IRQ_STATUS and the control counters are pinned down."""
@@ -215,6 +257,8 @@ class Day:
         if any(stray <= block <= stray + 1 for stray in self.stray_blocks):
             return False
         if any(block - LINK_ERROR_BLOCKS <= error <= block for error in self.error_blocks):
+            return False
+        if any(block - LINK_ERROR_BLOCKS <= forced <= block for forced in self.forced):
             return False
         if any(commit - 1 <= block <= commit + 1 for commit in self.commit_blocks):
             return False
@@ -305,6 +349,9 @@ class Day:
         self.counts["refused writes"] += 1
         resync = request + 1 + wait
         self.slots[resync].fc |= RESYNC
+        self.shadow.update(values)
+        if values.get(regs.PLANE_CTRL, 0) & SELFCHECK:
+            self.selfcheck_commits.append((resync, dict(self.shadow)))
         self.read(resync + 1, 3, regs.CTRL, 0, 0)
         self.read(resync + 2, 1, regs.STATUS)
         self.commit_blocks.append(resync)
@@ -313,6 +360,7 @@ class Day:
             # the second request comes two slots after the commit, so its resync is deferred
             # to six slots after it
             seed = int(self.rng.integers(10, 200))
+            self.shadow[regs.JET_SEED] = seed
             self.write(resync + 2, 3, regs.JET_SEED, seed, err=0)
             self.write(resync + 2, 5, regs.CTRL, regs.CTRL_COMMIT_REQUEST)
             self.slots[resync + 3].fc |= RESYNC
@@ -443,6 +491,88 @@ class Day:
             self.read(block, 0, polls[position % len(polls)])
             position += 1
 
+    # self-check mismatch
+
+    def force_mismatch(self, segment):
+        """Plane 2 forced low over the flags of one crossing with candidates, after the first
+        commit of the run that sets self-check mode with a threshold that some tower can reach,
+        and before the next commit. The crossings around it are empty, so the force meets no
+        other flags."""
+        for resync, shadow in self.selfcheck_commits:
+            if self.segment_of[resync] != segment:
+                continue
+            raw = candidate(self.rng, committed(shadow))
+            if raw is not None:
+                break
+        else:
+            return None
+        later = [commit for commit in self.commit_blocks if commit > resync]
+        span = 2 * FORCE_QUIET + 1
+
+        def clean(first):
+            return not any(block in self.error_blocks or block in self.silent_blocks
+                           or block in self.cz_blocks for block in range(first, first + span))
+
+        first = self.next_free(resync + 12, span, clean)
+        if later and first + span > later[0] - 1:
+            raise ModelError(f"{self.case.name}: no room for the self-check force before the "
+                             f"commit at block {later[0]}")
+        self.book(first, span, "self-check force")
+        forced = first + FORCE_QUIET
+        for block in range(first, first + span):
+            self.replace_traffic(self.slots[block], raw if block == forced else traffic.empty())
+        mon.force_flags(self.slots[forced + FORCE_DELAY], 0, FORCE_PLANE, FORCE_CYCLES)
+        self.slots[forced].comment = "self-check mismatch forced"
+        self.forced.append(forced)
+        return forced
+
+    @staticmethod
+    def replace_traffic(slot, raw):
+        """New payload words for every frame of a slot, the frame and its faults kept."""
+        words = geo.pack_links(raw)
+        for frame in slot.frames:
+            new = np.where(geo.WORD_USED[frame.link], words[frame.link],
+                           np.array(frame.words, dtype=np.uint32))
+            frame.words = tuple(int(word) for word in new)
+
+    def check_mismatches(self):
+        model = self.case.model
+        for forced in self.forced:
+            crossing = next(crossing for crossing in model.crossings if crossing.block == forced)
+            if not crossing.settings.selfcheck or not crossing.physics.region_eflag[0].any():
+                raise ModelError(f"{self.case.name}: the crossing of block {forced} is not in "
+                                 "self-check mode with candidates, so the force shows nothing")
+        causes = len(model.monitor.irq_events[regs.IRQ_SELFCHECK])
+        if causes != len(self.forced):
+            raise ModelError(f"{self.case.name}: {causes} self-check mismatches for "
+                             f"{len(self.forced)} forces")
+
+    # readout counters while the slot runs
+
+    def readout_reads(self, first, length):
+        """A readout counter read on each side of the window of every few accepts."""
+        counters = (RO_ACCEPT_COUNT, RO_ACCEPT_COUNT, RO_WINDOW_ERROR_COUNT, RO_DROP_COUNT)
+        chosen = sorted(block for block in self.accept_blocks
+                        if first < block < first + length - 1)
+        for number, block in enumerate(chosen[::READOUT_EVERY]):
+            if not self.free(block - 1, 3):
+                continue
+            self.book(block - 1, 3, "readout counters")
+            address = counters[number % len(counters)]
+            before = self.read(block - 1, BEFORE_PHASE, address)
+            after = self.read(block, AFTER_PHASE, address)
+            self.readout_pairs.append((block, before, after))
+            self.counts["readout counter reads"] += 2
+
+    def check_readout_reads(self):
+        """Each pair of reads completes just outside the window of its accept."""
+        starts = self.case.model.timeline.block_start
+        for block, before, after in self.readout_pairs:
+            accept = starts[block]
+            if before.latest > accept + ACCEPT_FIRST - 1 or after.access < accept + ACCEPT_LAST + 1:
+                raise ModelError(f"{self.case.name}: the readout reads around block {block} "
+                                 "meet the window of its accept")
+
     # stops
 
     def restart(self, block, drain_accepts):
@@ -537,6 +667,7 @@ def working_day(name, seed, lengths, irq_blocks=()):
     latency, window = (100, 2) if day.full else (4, 1)
     settings[regs.READOUT] = readout_value(latency, window)
     case.start(settings)
+    day.shadow.update(settings)
     case.skew = gen.spread_skews(rng)
     hot_window, hot_threshold = 32, 24
     stim.write(mon.HOT_CTRL, hot_threshold << 16 | hot_window)
@@ -556,20 +687,28 @@ def working_day(name, seed, lengths, irq_blocks=()):
     day.restart(last, drain_accepts=(1, 4))
     day.place_accepts(first, first_length, 2)
     day.retunes(first, first_length, late=False, corrections=(1,))
+    day.force_mismatch(0)
     day.spy(first + int(first_length * 0.35), spy_control(1, 0), pulse=4)
     capture = day.spy_on_error(first + int(first_length * 0.7))
     if capture >= last - 40:
         raise ModelError(f"{name}: the link error capture ends too close to the restart")
+    day.readout_reads(first, first_length)
     day.irq_accesses(first, first_length, 37)
     day.polls(first, first_length)
 
     # while waiting: readout and monitoring counters, every word of the error capture, a new
     # hot-tower window and a commit of READOUT for the next run
     day.waiting_reads(range(mon.SPY_WORDS))
+    stim.write(mon.SELFCHECK_STATUS, 0xFF)
+    stim.write(mon.SELFCHECK_COUNT, 0)
+    stim.read(mon.SELFCHECK_STATUS)
+    stim.read(mon.SELFCHECK_COUNT)
     stim.write(mon.HOT_CTRL, 3 << 16 | 20)
     latency, window = (30, 2) if day.full else (4, 1)
     stim.write(regs.READOUT, readout_value(latency, window))
     stim.write(regs.class_cfg(3), 1 << 16 | 40)
+    day.shadow.update({regs.READOUT: readout_value(latency, window),
+                       regs.class_cfg(3): 1 << 16 | 40})
     stim.write(regs.CTRL, regs.CTRL_COMMIT_REQUEST)
     stim.read(regs.CTRL, 0, 0)
     stim.read(regs.READOUT, readout_value(latency, window), 0)
@@ -588,7 +727,9 @@ def working_day(name, seed, lengths, irq_blocks=()):
     day.place_accepts(first, second_length - 1, latency + 8)
     day.stray_zero(first + int(second_length * 0.4))
     day.retunes(first, second_length, late=True)
+    day.force_mismatch(1)
     day.spy(first + int(second_length * 0.5), spy_control(0, 0), reads=8)
+    day.readout_reads(first, second_length)
     day.irq_accesses(first, second_length, 41)
     day.polls(first, second_length)
     stim.idle(case.drain_cycles(day.accepts, "random"))
@@ -599,6 +740,10 @@ def working_day(name, seed, lengths, irq_blocks=()):
         mon.check_irq(day.slots[block], IRQ_PHASE)
 
     case.run()
+    if not day.forced:
+        raise ModelError(f"{name}: no run commits self-check mode, so no mismatch is forced")
+    day.check_mismatches()
+    day.check_readout_reads()
     worst = day.derandomizer_margin()
     case.notes.append(case.model.monitor.note())
     case.notes.append(", ".join(f"{count} {what}" for what, count in day.counts.items())
@@ -607,6 +752,8 @@ def working_day(name, seed, lengths, irq_blocks=()):
                       f"one beat in {DRAIN_CYCLES} cycles")
     if irq_blocks:
         case.notes.append(f"irq checked in {len(irq_blocks)} blocks")
+    case.notes.append("plane 2 forced low in self-check mode for the crossings of blocks "
+                      + ", ".join(str(block) for block in day.forced))
     return day
 
 

@@ -252,8 +252,10 @@ class Readout:
                                   "an accept whose drop depends on the stream timing")
 
     def count(self, address, cycle):
+        # a read completing by t(s) is taken before the accept, which the control unit samples
+        # after the accesses of its cycle, and one completing from t(s) + 5 after it
         self.counter[address] = min(self.counter[address] + 1, COUNTER_MAX)
-        self.control.unsettle(address, cycle, cycle + ACCEPT_SETTLE,
+        self.control.unsettle(address, cycle + ACCEPT_FIRST, cycle + ACCEPT_LAST + 1,
                               f"{NAMES[address]} follows an accept")
 
     def raise_irq(self, bit, cycle):
