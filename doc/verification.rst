@@ -668,7 +668,7 @@ with the same name.
        ``IRQ_STATUS`` and the counters are read and cleared, hot-tower
        windows run, three spy captures are made (test pulse, first link
        error, immediate) and one crossing-zero comes at phase 5. Plane 2 is
-       forced low for one crossing with a candidate in self-check mode. The
+       forced low in self-check mode for a crossing with a candidate. The
        readout counters are read on both sides of the window of every fourth
        accept. The first run ends in a restart with events held and accepts
        in its drain, followed by a commit while waiting and new skews.
@@ -703,20 +703,25 @@ derandomizer would still hold every event with a sink that takes one beat in
 three cycles and starts each event 64 cycles after its accept. This is an
 assumption on the stream, which the specification does not time.
 
-The self-check mismatch is forced after the first commit of a run that sets
+In each run, a self-check mismatch is forced after the first commit that sets
 self-check mode with a threshold that a single core tower can reach under the
-retuned menu (run 0 of ``soak`` and run 1 of ``soak_short`` in the full build,
-run 1 of both in the reduced build). The crossing holds
-that one tower, the three crossings on each side of it are empty, and a
-``force_flags`` line holds the flags of plane 2 low over its flag cycles. In
-self-check mode every plane has the same threshold and is enabled, so the
-specification gives no way to make the planes differ at the ports. The
-generator stops unless the day has exactly one mismatch, and the first run's
-sticky bit and counter are cleared while the slot waits. Each pair of readout
-counter reads is placed around an accept at t(s): one set up at phase 1 of the
-slot before, which completes by t(s), and one set up at phase 3 of the accept's
-slot, which completes from t(s) + 5. The pairs take ``RO_ACCEPT_COUNT`` twice
-as often as ``RO_WINDOW_ERROR_COUNT`` and ``RO_DROP_COUNT``.
+retuned menu, where the run has such a commit (both runs of ``soak`` and run 1
+of ``soak_short`` in the full build, run 1 of both in the reduced build). The
+crossing holds that one tower, the three crossings on each side of it are
+empty, and a ``force_flags`` line holds the flags of plane 2 low over its flag
+cycles. In self-check mode every plane has the same threshold and is enabled,
+so the specification gives no way to make the planes differ at the ports. The
+generator stops unless at least one crossing is forced and each forced crossing
+gives exactly one mismatch. The first run's sticky bit and counter are cleared
+while the slot waits.
+
+The readout counters are read in pairs around every fourth accept whose
+neighbouring slots are free. For an accept at t(s), one read is set up at
+phase 1 of the slot before and completes by t(s), and the other is set up at
+phase 3 of the accept's slot and completes from t(s) + 5. The pairs take
+``RO_ACCEPT_COUNT`` twice as often as ``RO_WINDOW_ERROR_COUNT`` and
+``RO_DROP_COUNT``. ``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT`` are not read in
+these tests, because with ``random`` ready the model does not pin them down.
 
 A failing test stays in the list and is entered in ``dv/known_failures.txt``
 with its reason.
