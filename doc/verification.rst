@@ -646,7 +646,8 @@ with the same name.
        drained before the window error. Every drop there is of an accept whose
        window is in error.
      - as ``monitor_meet_irq`` (35,253 of 36,045 cycles of ``irq``), and
-       every event as the model gives it
+       every event and the three event counters at the end as the model
+       gives them
    * - ``monitor_meet_select``
      - as ``monitor_meet_inject`` with ``INJECT_CTRL.ENABLE`` set throughout
        and a write that selects the tower's link or deselects it swept

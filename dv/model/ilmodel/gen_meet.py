@@ -476,7 +476,7 @@ def monitor_meet_irq_ctl():
 @test
 def monitor_meet_irq_ro():
     from .gen_readout import ReadoutCase, blocks, readout_value, stop_slot, waiting_blocks
-    from .readout import Ready
+    from .readout import COUNTERS, Ready
 
     case = ReadoutCase("monitor_meet_irq_ro", 115, Ready("always", 0, 0, scheduled=True))
     case.stim = mon.Stimulus()
@@ -571,6 +571,10 @@ def monitor_meet_irq_ro():
     case.stim.idle(case.drain_cycles([window] * fills, "always"))
     ready.drained = tuple(drained) + (blocks(case),)
     waiting_blocks(case, 2, "stream drained")
+
+    # a dropped accept with a window error counts only as a drop
+    for address in COUNTERS:
+        case.stim.read(address)
     irq_case_end(case, [f"READOUT L 1 W 1 for the window errors, the stream held over "
                         f"{len(holds)} fills of {capacity - 1} or {capacity} window errors for "
                         f"the readout causes against each other, then L {latency} W {window} "
