@@ -1150,6 +1150,9 @@ word of every plane p from 2 to ``PLANES`` is compared with that of plane 1.
 A plane that differs in at least one region sets its bit p − 1 of
 ``SELFCHECK_STATUS``, the crossing adds 1 to ``SELFCHECK_COUNT`` and sets
 ``IRQ_STATUS.SELFCHECK``. Crossings in normal running are not compared.
+Every plane then decodes the same towers with the same threshold, so a
+mismatch shows a fault in a plane and cannot be provoked by settings or by
+injection.
 
 Spy buffer
 ~~~~~~~~~~
