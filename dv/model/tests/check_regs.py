@@ -1,0 +1,953 @@
+import inspect
+import itertools
+import re
+import sys
+import traceback
+from dataclasses import dataclass, field
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+SPEC = ROOT / "doc" / "interface.rst"
+HEADER = ROOT / "include" / "il_l1calo_regs.h"
+if str(ROOT / "dv" / "model") not in sys.path:
+    sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+REGISTER_TABLES = {
+    "Control registers": "control",
+    "Shadow registers (access SH)": "shadow",
+    "Readout registers": "readout",
+    "Monitoring registers": "monitoring",
+}
+
+# the specification names a few fields and values by a symbol or in words only, and the header
+# gives them a name of its own
+FIELD_ALIASES = {
+    ("LINK_STATUS", "CODE"): "status of the last crossing",
+    ("RO_WATERMARK", "HIGH"): "H",
+    ("RO_WATERMARK", "LOW"): "Lw",
+}
+VALUE_ALIASES = {
+    "BCID_ERROR": "crossing mismatch",
+    "OUTPUT": "object links",
+}
+
+# header constants that enumerate the values of a field, by name prefix
+ENUM_PREFIXES = {
+    "SPY_TRIGGER_": ("SPY_CTRL", "TRIGGER"),
+    "SPY_SOURCE_": ("SPY_CTRL", "SOURCE"),
+    "INJECT_MODE_": ("INJECT_CTRL", "MODE"),
+    "LINK_": ("LINK_STATUS", "CODE"),
+}
+
+# header sizes and the spec register whose index count they give
+COUNTS = {
+    "CLASS_CODES": "CLASS_CFG",
+    "BAND_EDGES": "BAND_EDGE",
+    "BANDS": "RATIO_CUT",
+    "LINK_MASK_WORDS": "LINK_MASK",
+    "GEOM_MASK_WORDS": "GEOM_MASK",
+    "ROWS": "ROW_FACTOR",
+    "CORE_COLUMNS": "COL_FACTOR",
+}
+
+# index symbols the specification uses without a range in the register row
+SYMBOL_RANGES = {
+    "L": lambda sizes: range(sizes["LINKS"]),
+    "p": lambda sizes: range(1, sizes["PLANES"] + 1),
+}
+BITMAP_ITEMS = {"L": "LINKS", "g": "GROUPS"}
+
+MINUS = "\u2212"
+
+
+class Unreadable(Exception):
+    pass
+
+
+def words(text):
+    return [word for word in re.split(r"[^A-Za-z0-9]+", text.lower()) if word]
+
+
+def number(text):
+    text = text.replace("_", "")
+    if re.fullmatch(r"0x[0-9A-Fa-f]+", text):
+        return int(text, 16)
+    if re.fullmatch(r"[0-9]+", text):
+        return int(text)
+    raise Unreadable(f"not a number: '{text}'")
+
+
+def split_top(text, separator=","):
+    """Split at separators outside parentheses."""
+    parts, depth, start = [], 0, 0
+    for index, char in enumerate(text):
+        depth += char == "("
+        depth -= char == ")"
+        if char == separator and depth == 0:
+            parts.append(text[start:index].strip())
+            start = index + 1
+    parts.append(text[start:].strip())
+    return parts
+
+
+def spec_expression(text, variables):
+    """A linear expression of the specification, such as 0x0100 + 4(c − 1), as a function."""
+    source = re.sub(r"0x[0-9A-Fa-f_]+", lambda match: match.group().replace("_", ""),
+                    text.replace(MINUS, "-"))
+    source = re.sub(r"(?<!\w)(\d+)\s*(?=[A-Za-wyz\u03b7(])", r"\1*", source)
+    source = re.sub(r"([A-Za-z\u03b7)])\s*\(", r"\1*(", source)
+    names = set(re.findall(r"[A-Za-z\u03b7]\w*", re.sub(r"0x[0-9A-Fa-f]+", "", source)))
+    if not names <= set(variables) or not re.fullmatch(r"[\w\s+\-*()\u03b7]+", source):
+        raise Unreadable(f"cannot read expression '{text}'")
+    code = compile(source, "<spec>", "eval")
+    return lambda *values: eval(code, {"__builtins__": {}}, dict(zip(variables, values)))
+
+
+# specification
+
+def rst_tables(text):
+    """Every list-table as (caption, header cells, rows of cells, line number)."""
+    lines = text.splitlines()
+    tables = []
+    index = 0
+    while index < len(lines):
+        match = re.match(r"^\.\. list-table::\s*(.*)$", lines[index])
+        if not match:
+            index += 1
+            continue
+        caption, start = match.group(1).strip(), index + 1
+        index += 1
+        rows, row, cell = [], None, None
+        while index < len(lines):
+            line = lines[index]
+            if line.strip() and not line.startswith("   "):
+                break
+            stripped = line.strip()
+            if stripped.startswith(":") and row is None:
+                pass
+            elif re.match(r"^   \* - ", line):
+                row = [line[7:].strip()]
+                rows.append(row)
+            elif re.match(r"^     - ", line) and row is not None:
+                row.append(line[7:].strip())
+            elif stripped and row is not None and line.startswith("       "):
+                row[-1] += " " + stripped
+            elif stripped:
+                raise Unreadable(f"interface.rst:{index + 1}: unparsed table line '{line}'")
+            index += 1
+        if not rows:
+            raise Unreadable(f"interface.rst:{start}: empty list-table")
+        tables.append((caption, rows[0], rows[1:], start))
+    return tables
+
+
+def find_table(tables, header):
+    hits = [table for table in tables if table[1][:len(header)] == header]
+    if len(hits) != 1:
+        raise Unreadable(f"expected one table with columns {header}, found {len(hits)}")
+    return hits[0]
+
+
+@dataclass
+class Field:
+    name: str
+    low: int
+    width: int
+    text: str = ""
+    named: bool = True
+    reset: object = None
+    values: dict = field(default_factory=dict)
+
+    @property
+    def mask(self):
+        return ((1 << self.width) - 1) << self.low
+
+
+@dataclass
+class Register:
+    name: str
+    table: str
+    access: str
+    variables: tuple
+    ranges: dict
+    address: object
+    reset: object
+    fields: list
+    bitmap: str = ""
+    description: str = ""
+    line: int = 0
+
+    def indices(self):
+        return list(itertools.product(*(self.ranges[name] for name in self.variables)))
+
+    def addresses(self):
+        return [self.address(*index) for index in self.indices()]
+
+    def field(self, name):
+        hits = [item for item in self.fields if item.name == name]
+        return hits[0] if hits else None
+
+    def reset_at(self, index):
+        return self.reset(*index) if callable(self.reset) else self.reset
+
+    def mask(self, sizes, word=0):
+        if self.bitmap:
+            items = sizes[BITMAP_ITEMS[self.bitmap]]
+            bits = range(32 * word, min(items, 32 * word + 32))
+            return sum(1 << (bit % 32) for bit in bits)
+        return sum(item.mask for item in self.fields) if self.fields else None
+
+
+def read_bits(text, context):
+    """Fields of a bits cell or of a description that lists positions."""
+    fields = []
+    for item in split_top(text):
+        match = re.fullmatch(r"(\d+)(?::(\d+))?\s+(.+)", item)
+        if not match:
+            raise Unreadable(f"{context}: cannot read bit item '{item}'")
+        high = int(match.group(1))
+        low = int(match.group(2)) if match.group(2) else high
+        rest = match.group(3)
+        named = re.match(r"``([A-Z0-9_]+)``\s*(.*)$", rest)
+        if named:
+            fields.append(Field(named.group(1), low, high - low + 1, named.group(2)))
+        else:
+            fields.append(Field("", low, high - low + 1, rest, named=False))
+        values = re.search(r"\((\d+ [^()]+(?:, \d+ [^()]+)+)\)", rest)
+        if values:
+            for value in values.group(1).split(", "):
+                code, _, meaning = value.partition(" ")
+                fields[-1].values[int(code)] = meaning
+    return fields
+
+
+def read_reset(register, text, sizes):
+    text = text.strip()
+    if text == "undefined":
+        register.reset = None
+        return
+    variables = register.variables
+    items = split_top(text)
+    watermark = [re.fullmatch(r"(\w+) (.+) \(bits (\d+):(\d+)\)", item) for item in items]
+    if all(watermark) and not register.fields:
+        for match in watermark:
+            high, low = int(match.group(3)), int(match.group(4))
+            value = spec_expression(match.group(2).replace("``", ""), list(sizes))(*sizes.values())
+            register.fields.append(Field(match.group(1), low, high - low + 1, named=False,
+                                         reset=value))
+    elif len(items) == 1:
+        try:
+            register.reset = number(text)
+        except Unreadable:
+            register.reset = spec_expression(text, variables)
+        return
+    elif len(items) == len(register.fields):
+        for item, bits in zip(items, register.fields):
+            item = re.sub(r"^\w+ = ", "", item)
+            choice = re.search(rf"\b{re.escape(item)}\b[^()]*\((\d)\)", bits.text)
+            if re.fullmatch(r"[A-Za-z ]+", item):
+                if not choice:
+                    raise Unreadable(f"{register.name}: reset '{item}' is not a value of its field")
+                bits.reset = int(choice.group(1))
+            else:
+                try:
+                    bits.reset = number(item)
+                except Unreadable:
+                    bits.reset = spec_expression(item, variables)
+    else:
+        raise Unreadable(f"{register.name}: cannot read reset '{text}'")
+
+    def compose(*index):
+        value = 0
+        for item in register.fields:
+            reset = item.reset(*index) if callable(item.reset) else item.reset
+            value |= reset << item.low
+        return value
+    register.reset = compose
+
+
+def read_register(cells, table, sizes, line):
+    context = f"interface.rst:{line}: {table} row '{cells[1] if len(cells) > 1 else cells}'"
+    if table in ("control", "shadow"):
+        if table == "control" and len(cells) == 6:
+            address_text, name_text, bits_text, access, reset_text, description = cells
+        elif table == "shadow" and len(cells) == 5:
+            address_text, name_text, bits_text, reset_text, description = cells
+            access = "SH"
+        else:
+            raise Unreadable(f"{context}: expected {6 if table == 'control' else 5} cells")
+    else:
+        if len(cells) != 5:
+            raise Unreadable(f"{context}: expected 5 cells")
+        address_text, name_text, access, reset_text, description = cells
+        bits_text = ""
+    if access not in ("RW", "RO", "W1C", "W1S", "RC", "SH"):
+        raise Unreadable(f"{context}: unknown access '{access}'")
+
+    match = re.fullmatch(r"``([A-Z0-9_]+)((?:\[[^\]]+\])*)``", name_text)
+    if not match:
+        raise Unreadable(f"{context}: cannot read name '{name_text}'")
+    name, brackets = match.group(1), re.findall(r"\[([^\]]+)\]", match.group(2))
+
+    # address, index variables and their ranges
+    ranges = {}
+    listed = re.fullmatch(r"0x[0-9A-F]{4}(, 0x[0-9A-F]{4})+", address_text)
+    if listed:
+        addresses = [number(text) for text in address_text.split(", ")]
+        if brackets != [f"0..{len(addresses) - 1}"]:
+            raise Unreadable(f"{context}: listed addresses without a [0..n] name")
+        variables = ("i",)
+        ranges["i"] = range(len(addresses))
+        address = lambda index: addresses[index]
+    else:
+        expression, _, range_text = address_text.partition(", ")
+        variables = tuple(dict.fromkeys(brackets if brackets and brackets != ["0..1"] else
+                                        re.findall(r"[A-Za-z\u03b7](?![0-9A-Fa-f]*\b(?<=0x))",
+                                                   re.sub(r"0x[0-9A-F]+", "", expression))))
+        address = spec_expression(expression, variables)
+        for text in [range_text, description]:
+            for symbol, first, last in re.findall(
+                    r"(?:^|[\s(,])([A-Za-z\u03b7]) (?:= |\()?(\d+) to (\d+)", text):
+                if symbol in variables:
+                    ranges.setdefault(symbol, range(int(first), int(last) + 1))
+        if range_text and not re.fullmatch(r"[A-Za-z\u03b7] = \d+ to \d+", range_text):
+            raise Unreadable(f"{context}: cannot read address range '{range_text}'")
+        for symbol in variables:
+            if symbol not in ranges:
+                if symbol not in SYMBOL_RANGES:
+                    raise Unreadable(f"{context}: no range for index {symbol}")
+                ranges[symbol] = SYMBOL_RANGES[symbol](sizes)
+
+    register = Register(name, table, access, variables, ranges, address, None, [],
+                        description=description, line=line)
+
+    # fields, from the bits cell or from a description that gives bit positions
+    bitmap = re.compile(r"[a-z]+ (\w) in bit \(\1 mod 32\) of word floor\(\1 / 32\)")
+    source = bits_text or description
+    if bitmap.fullmatch(source):
+        register.bitmap = bitmap.fullmatch(source).group(1)
+    elif re.fullmatch(r"\d+(:\d+)?", bits_text):
+        high, _, low = bits_text.partition(":")
+        register.fields = [Field("", int(low or high), int(high) - int(low or high) + 1,
+                                 named=False)]
+    elif bits_text or re.match(r"\d+(:\d+)? ", description):
+        register.fields = read_bits(source, context)
+    elif "(bits " in description:
+        for text, high, low in re.findall(r"(\w[\w ]*?) \(bits (\d+):(\d+)\)", description):
+            register.fields.append(Field(text, int(low), int(high) - int(low) + 1, text,
+                                         named=False))
+    elif re.search(r"\bbits?\b", description) and not re.match(r"bit p \u2212 1 set when plane p",
+                                                                description):
+        raise Unreadable(f"{context}: cannot read the bits in '{description}'")
+    read_reset(register, reset_text, sizes)
+    return register
+
+
+def read_spec(build):
+    text = SPEC.read_text()
+    tables = rst_tables(text)
+    flat = re.sub(r"\s+", " ", text)
+
+    _, _, rows, line = find_table(tables, ["Parameter", "Meaning", "Full build", "Reduced build"])
+    column = 2 if build == "full" else 3
+    sizes = {}
+    for cells in rows:
+        match = re.fullmatch(r"``([A-Z_]+)``", cells[0])
+        if not match or len(cells) != 4:
+            raise Unreadable(f"interface.rst:{line}: cannot read parameter row {cells}")
+        sizes[match.group(1)] = number(cells[column])
+    sizes["LINKS"] = 3 * sizes["ROWS"] // 2
+    sizes["CORE"] = sizes["ROWS"] - 2 * sizes["HALO"]
+    sizes["GROUPS"] = (sizes["ROWS"] // 2) * (sizes["COLS"] // 2)
+    derived = re.search(r"``LINKS = 3 \* ROWS / 2`` \((\d+)\), the core is ``CORE = ROWS - 2 \* "
+                        r"HALO`` towers square \((\d+)\),.*?``\(ROWS/2\) \* \(COLS/2\)`` "
+                        r"geometry-mask groups \((\d+)\)", flat)
+    if not derived:
+        raise Unreadable("interface.rst: cannot read the derived sizes")
+    if build == "full" and tuple(map(int, derived.groups())) != (
+            sizes["LINKS"], sizes["CORE"], sizes["GROUPS"]):
+        raise Unreadable(f"interface.rst: derived sizes {derived.groups()} do not follow "
+                         f"from the parameters")
+
+    registers = {}
+    seen = set()
+    for caption, header, rows, line in tables:
+        if caption not in REGISTER_TABLES:
+            continue
+        seen.add(caption)
+        table = REGISTER_TABLES[caption]
+        for cells in rows:
+            register = read_register(cells, table, sizes, line)
+            if register.name in registers:
+                raise Unreadable(f"interface.rst:{line}: {register.name} listed twice")
+            registers[register.name] = register
+    if seen != set(REGISTER_TABLES):
+        raise Unreadable(f"interface.rst: register tables missing: {set(REGISTER_TABLES) - seen}")
+
+    owners = {}
+    bounds = {"control": (0, 0xFFF), "shadow": (0, 0xFFF)}
+    for register in registers.values():
+        for address in register.addresses():
+            if address in owners or address % 4:
+                raise Unreadable(f"interface.rst: {register.name} at {address:#06x} overlaps "
+                                 f"{owners.get(address)} or is no word address")
+            owners[address] = register.name
+
+    facts = {"sizes": sizes}
+    _, _, rows, line = find_table(tables, ["Code", "Status", "Condition"])
+    facts["status"] = {}
+    for cells in rows:
+        facts["status"][number(cells[0])] = cells[1]
+    registers["LINK_STATUS"].field("status of the last crossing").values = facts["status"]
+
+    _, _, rows, line = find_table(tables, ["Item", "Towers", "Index"])
+    group = [cells for cells in rows if cells[0] == "geometry-mask group"]
+    match = re.fullmatch(r"g = (.+), 0 to (\d+)", group[0][2]) if group else None
+    if not match:
+        raise Unreadable(f"interface.rst:{line}: cannot read the geometry-mask group index")
+    facts["group"] = spec_expression(match.group(1), ("i", "j"))
+
+    for key, pattern in (
+            ("mon", r"monitoring registers \((0x[0-9A-F]+) to (0x[0-9A-F]+)\)"),
+            ("readout", r"Readout registers \((0x[0-9A-F]+) to (0x[0-9A-F]+)\)"),
+            ("counter_max", r"Counters are 32 bits and stop at (0x[0-9A-F]+)\."),
+            ("skew_none", r"The skew reads (0x[0-9A-F]+) when")):
+        match = re.search(pattern, flat)
+        if not match:
+            raise Unreadable(f"interface.rst: cannot find '{pattern}'")
+        facts[key] = tuple(number(value) for value in match.groups())
+    bounds.update(monitoring=facts["mon"], readout=facts["readout"])
+    for register in registers.values():
+        first, last = bounds[register.table]
+        if not all(first <= address <= last for address in register.addresses()):
+            raise Unreadable(f"interface.rst: {register.name} lies outside the {register.table} "
+                             f"range {first:#06x} to {last:#06x}")
+    return registers, facts
+
+
+# header
+
+@dataclass
+class Define:
+    name: str
+    parameters: tuple
+    body: str
+    line: int
+    ranges: dict
+    section: str
+    group: str
+    others: dict = field(default_factory=dict, repr=False)
+
+    def value(self, *arguments):
+        source = re.sub(r"\b(0x[0-9A-Fa-f]+|\d+)[uU]\b", r"\1", self.body)
+        source = source.replace("(unsigned int)", "").replace("/", "//").strip()
+        if not re.fullmatch(r"[\w\s()+\-*/%<>|&]*", source):
+            raise Unreadable(f"il_l1calo_regs.h:{self.line}: cannot evaluate '{self.body}'")
+        code = compile(source, "<header>", "eval")
+        names = {"__builtins__": {}}
+        for name in set(re.findall(r"\bIL_\w+", source)):
+            other = self.others.get(name[3:])
+            if other is None:
+                raise Unreadable(f"il_l1calo_regs.h:{self.line}: {name} is not defined")
+            names[name] = other.value if other.parameters else other.value()
+        names.update(zip(self.parameters, arguments))
+        return eval(code, names) & 0xFFFFFFFF
+
+
+HEADER_SECTIONS = {
+    "control registers": "control",
+    "shadow registers, taken into effect by a commit": "shadow",
+    "monitoring registers, 0x1000 to 0x7FFF": "monitoring",
+    "readout registers, 0x8000 to 0x80FF": "readout",
+}
+COUNTER_GROUP = "counters: 32 bits, saturating, cleared by any write"
+
+
+def read_header():
+    text = HEADER.read_text()
+    lines = text.splitlines()
+    defines = []
+    section = group = ""
+    pending_ranges = {}
+    index = 0
+    guard = None
+    while index < len(lines):
+        number_ = index + 1
+        line = lines[index]
+        while line.endswith("\\"):
+            index += 1
+            line = line[:-1] + " " + lines[index].strip()
+        index += 1
+        comment = ""
+        if "/*" in line:
+            start = line.index("/*")
+            end_line = index - 1
+            while "*/" not in line[start:]:
+                if index >= len(lines):
+                    raise Unreadable(f"il_l1calo_regs.h:{number_}: comment not closed")
+                line += " " + lines[index].strip()
+                index += 1
+            end = line.index("*/", start)
+            comment = re.sub(r"\s*\*\s*", " ", line[start + 2:end]).strip()
+            line = (line[:start] + line[end + 2:]).rstrip()
+            if end_line != index - 1:
+                comment = ""
+        stripped = line.strip()
+        ranges = {symbol: range(int(first), int(last) + 1)
+                  for symbol, first, last in re.findall(r"\b(\w+) = (\d+) to (\d+)", comment)}
+        if not stripped:
+            if comment in HEADER_SECTIONS:
+                section, group = HEADER_SECTIONS[comment], ""
+            elif comment == COUNTER_GROUP:
+                group = "counters"
+            elif ranges:
+                pending_ranges = ranges
+            if not comment:
+                group = "" if group == "counters" else group
+            continue
+        if guard is None:
+            match = re.fullmatch(r"#ifndef (\w+)", stripped)
+            if not match:
+                raise Unreadable(f"il_l1calo_regs.h:{number_}: expected the include guard")
+            guard = match.group(1)
+            continue
+        if stripped == f"#define {guard}" or (stripped == "#endif" and index == len(lines)):
+            continue
+        match = re.fullmatch(r"#define (IL_\w+)(?:\(([\w, ]*)\))? (.+)", stripped)
+        if not match:
+            raise Unreadable(f"il_l1calo_regs.h:{number_}: unparsed line '{stripped}'")
+        parameters = tuple(name.strip() for name in match.group(2).split(",")) \
+            if match.group(2) else ()
+        ranges = ranges or pending_ranges
+        pending_ranges = {}
+        if set(ranges) - set(parameters):
+            raise Unreadable(f"il_l1calo_regs.h:{number_}: range of "
+                             f"{sorted(set(ranges) - set(parameters))} names no parameter")
+        defines.append(Define(match.group(1)[3:], parameters, match.group(3), number_, ranges,
+                              section, group))
+    others = {define.name: define for define in defines}
+    for define in defines:
+        define.others = others
+    return defines
+
+
+# comparison
+
+def compare_header(registers, facts):
+    sizes = facts["sizes"]
+    errors = []
+    defines = read_header()
+    by_name = {define.name: define for define in defines}
+    if len(by_name) != len(defines):
+        errors.append("header defines a name twice")
+    header_fields = {}
+    addressed = {}
+    resets = {}
+
+    def check_ranges(define, register):
+        if len(define.parameters) != len(register.variables):
+            errors.append(f"{define.name}: {len(define.parameters)} parameters, the specification "
+                          f"indexes {register.name} by {len(register.variables)}")
+            return False
+        for parameter, variable in zip(define.parameters, register.variables):
+            if parameter in define.ranges and define.ranges[parameter] != register.ranges[variable]:
+                errors.append(f"{define.name}: {parameter} = {define.ranges[parameter]}, the "
+                              f"specification has {register.ranges[variable]}")
+        return True
+
+    names = sorted(registers, key=len, reverse=True)
+    for define in defines:
+        name = define.name
+        owner = next((register for register in names
+                      if name == register or name.startswith(register + "_")), None)
+        if owner is None and name.startswith("IRQ_") and name != "IRQ_MASK":
+            owner, name = "IRQ_STATUS", "IRQ_STATUS" + name[3:]
+        suffix = name[len(owner) + 1:] if owner else ""
+        if owner and suffix in ("", "SHIFT", "MASK", "RESET") or \
+                owner and re.fullmatch(r"\w+_(SHIFT|MASK)", suffix) or \
+                owner == "ID" and suffix == "VALUE":
+            register = registers[owner]
+            if suffix == "":
+                if check_ranges(define, register):
+                    addressed[owner] = define
+                    for index in register.indices():
+                        if define.value(*index) != register.address(*index):
+                            errors.append(f"{owner}{list(index)}: header address "
+                                          f"{define.value(*index):#06x}, spec "
+                                          f"{register.address(*index):#06x}")
+                            break
+                    if define.section != register.table:
+                        errors.append(f"{owner}: in the header's {define.section or 'no'} "
+                                      f"section, a {register.table} register in the spec")
+                    if define.group == "counters" and register.access != "RC":
+                        errors.append(f"{owner}: a counter in the header, access "
+                                      f"{register.access} in the spec")
+            elif suffix in ("RESET", "VALUE"):
+                resets[owner] = define
+                if define.parameters and not check_ranges(define, register):
+                    continue
+                for index in register.indices():
+                    value = define.value(*(index if define.parameters else ()))
+                    if register.reset_at(index) != value:
+                        expected = register.reset_at(index)
+                        errors.append(f"{owner}{list(index) if index else ''}: header reset "
+                                      f"{value:#x}, spec "
+                                      f"{'undefined' if expected is None else hex(expected)}")
+            else:
+                field_name = suffix.rpartition("_")[0]
+                kind = suffix.rpartition("_")[2]
+                header_fields.setdefault((owner, field_name), {})[kind] = define.value()
+            continue
+        if name in COUNTS:
+            expected = len(registers[COUNTS[name]].indices())
+            if define.value() != expected:
+                errors.append(f"{name}: header {define.value()}, spec {expected}")
+            continue
+        if check_extra(name, define, registers, facts, errors):
+            continue
+        enum = next((prefix for prefix in ENUM_PREFIXES if name.startswith(prefix)), None)
+        if enum:
+            register, field_name = ENUM_PREFIXES[enum]
+            header_fields.setdefault(("enum", enum), {})[name[len(enum):]] = define.value()
+            continue
+        errors.append(f"il_l1calo_regs.h:{define.line}: cannot tell what {define.name} states")
+
+    # registers in one and not the other
+    for name in registers:
+        if name not in addressed:
+            errors.append(f"{name}: in the specification, not in the header")
+    for register in registers.values():
+        expected = register.reset_at(register.indices()[0])
+        if register.name not in resets and callable(register.reset) or \
+                register.name not in resets and expected not in (0, None):
+            errors.append(f"{register.name}: nonzero reset {expected:#x} not in the header")
+
+    # fields
+    for key, kinds in header_fields.items():
+        if key[0] == "enum":
+            errors += compare_enum(key[1], kinds, registers, facts)
+            continue
+        owner, name = key
+        register = registers[owner]
+        if set(kinds) != {"SHIFT", "MASK"}:
+            errors.append(f"{owner}_{name}: header gives {sorted(kinds)}, not SHIFT and MASK")
+            continue
+        shift, mask = kinds["SHIFT"], kinds["MASK"]
+        width = mask.bit_length() - shift
+        if width <= 0 or mask != ((1 << width) - 1) << shift:
+            errors.append(f"{owner}_{name}: mask {mask:#x} is not a field at bit {shift}")
+            continue
+        spec_field = match_field(register, name)
+        if spec_field is None:
+            errors.append(f"{owner}.{name or '(value)'}: in the header, not in the specification")
+        elif (spec_field.low, spec_field.width) != (shift, width):
+            errors.append(f"{owner}.{name or '(value)'}: header bits {shift + width - 1}:{shift}, "
+                          f"spec {spec_field.low + spec_field.width - 1}:{spec_field.low}")
+    for register in registers.values():
+        for item in register.fields:
+            if item.width == 32:
+                continue
+            if register.name == "IRQ_ENABLE":
+                continue
+            if not any(key[0] == register.name and match_field(register, key[1]) is item
+                       for key in header_fields):
+                errors.append(f"{register.name}.{item.name or item.text or '(value)'}: in the "
+                              f"specification, not in the header")
+    if "reduced" in HEADER.read_text().lower():
+        errors.append("the header mentions the reduced build, which this check does not read")
+    return errors, len(defines)
+
+
+def match_field(register, name):
+    for item in register.fields:
+        if item.named and item.name == name:
+            return item
+        if not item.named and name == "" and len(register.fields) == 1 and not item.text:
+            return item
+        if not item.named and name:
+            alias = FIELD_ALIASES.get((register.name, name))
+            if alias is not None:
+                if alias == item.name or alias == item.text:
+                    return item
+                continue
+            # words in parentheses qualify a field and never name it
+            spec_words = words(re.sub(r"\([^()]*\)", "", item.text or item.name))
+            header_words = words(name)
+            if any(spec_words[start:start + len(header_words)] == header_words
+                   for start in range(len(spec_words))):
+                return item
+    return None
+
+
+def compare_enum(prefix, constants, registers, facts):
+    errors = []
+    owner, name = ENUM_PREFIXES[prefix]
+    item = match_field(registers[owner], name)
+    if item is None or not item.values:
+        return [f"{prefix}*: the specification lists no values of {owner}.{name}"]
+    matched = {}
+    for constant, value in constants.items():
+        spec_text = VALUE_ALIASES.get(constant)
+        hits = [code for code, meaning in item.values.items()
+                if (meaning == spec_text if spec_text else
+                    set(words(constant)) <= set(words(meaning)))]
+        if len(hits) != 1:
+            errors.append(f"{prefix}{constant}: no single value of {owner}.{name} in the spec "
+                          f"({item.values})")
+        elif hits[0] != value:
+            errors.append(f"{prefix}{constant}: header {value}, spec {hits[0]}")
+        else:
+            matched[hits[0]] = constant
+    for code, meaning in item.values.items():
+        if code not in matched:
+            errors.append(f"{owner}.{name} value {code} ({meaning}): not in the header")
+    return errors
+
+
+def check_extra(name, define, registers, facts, errors):
+    """Header constants that are no register, field or reset: sizes, helpers and bounds."""
+    sizes = facts["sizes"]
+
+    def expect(label, got, wanted):
+        if got != wanted:
+            errors.append(f"{label}: header {got}, spec {wanted}")
+        return True
+
+    if name in ("FIELD_GET", "FIELD_PUT"):
+        return define.parameters in (("value", "field"), ("field", "x"))
+    if name == "LINKS":
+        return expect(name, define.value(), sizes["LINKS"])
+    if name == "GEOM_GROUPS":
+        return expect(name, define.value(), sizes["GROUPS"])
+    if name in ("MON_BASE", "MON_LIMIT"):
+        return expect(name, define.value(), facts["mon"][name.endswith("LIMIT")])
+    if name in ("RO_BASE", "RO_LIMIT"):
+        return expect(name, define.value(), facts["readout"][name.endswith("LIMIT")])
+    if name == "COUNTER_MAX":
+        return expect(name, define.value(), facts["counter_max"][0])
+    if name == "LINK_STATUS_SKEW_NONE":
+        return expect(name, define.value(), facts["skew_none"][0])
+    if name == "IRQ_MASK":
+        status = registers["IRQ_STATUS"].mask(sizes)
+        expect("IRQ_MASK against IRQ_STATUS", define.value(), status)
+        return expect("IRQ_MASK against IRQ_ENABLE", define.value(),
+                      registers["IRQ_ENABLE"].mask(sizes))
+    if name in ("PLANE_CTRL_ENABLE_PLANE", "SELFCHECK_STATUS_PLANE"):
+        if name == "PLANE_CTRL_ENABLE_PLANE":
+            text = registers["PLANE_CTRL"].field("ENABLE").text
+            expect(f"{name} field width", registers["PLANE_CTRL"].field("ENABLE").width,
+                   sizes["PLANES"])
+        else:
+            text = registers["SELFCHECK_STATUS"].description
+        if not re.search(r"\bbit p \u2212 1 (for|set when) plane p\b", text):
+            errors.append(f"{name}: the specification does not give bit p \u2212 1 for plane p")
+        for plane in range(1, sizes["PLANES"] + 1):
+            expect(f"{name}({plane})", define.value(plane), 1 << (plane - 1))
+        return True
+    bitmaps = {"LINK_MASK": ("LINKS", registers["LINK_MASK"]),
+               "GEOM_MASK": ("GROUPS", registers["GEOM_MASK"])}
+    for prefix, (size, register) in bitmaps.items():
+        if name in (f"{prefix}_OF", f"{prefix}_BIT"):
+            if not register.bitmap:
+                errors.append(f"{name}: the specification gives {prefix} no bit rule")
+                return True
+            address = registers[prefix].address
+            for item in range(sizes[size]):
+                wanted = address(item // 32) if name.endswith("_OF") else 1 << (item % 32)
+                expect(f"{name}({item})", define.value(item), wanted)
+            return True
+    if name == "GEOM_GROUP":
+        for row, column in itertools.product(range(sizes["ROWS"] // 2), repeat=2):
+            expect(f"{name}({row}, {column})", define.value(row, column),
+                   facts["group"](row, column))
+        return True
+    return False
+
+
+def compare_model(registers, facts, build):
+    from ilmodel import geometry as geo
+    from ilmodel import regs
+
+    sizes = facts["sizes"]
+    errors = []
+    notes = []
+    geo.use(build)
+    try:
+        control = {register.name: register for register in registers.values()
+                   if register.table == "control"}
+        shadow = {register.name: register for register in registers.values()
+                  if register.table == "shadow"}
+
+        # constants of the module
+        for name, value in sorted(vars(regs).items()):
+            if not name.isupper() or not isinstance(value, int) or isinstance(value, bool):
+                continue
+            if name in control:
+                expect_model(errors, name, value, control[name].address())
+            elif name in shadow:
+                expect_model(errors, name, value, shadow[name].addresses()[0])
+            elif name == "CHIP_ID":
+                expect_model(errors, name, value, control["ID"].reset)
+            elif name in ("MON_FIRST", "MON_LAST"):
+                expect_model(errors, name, value, facts["mon"][name.endswith("LAST")])
+            elif name in ("READOUT_FIRST", "READOUT_LAST"):
+                expect_model(errors, name, value, facts["readout"][name.endswith("LAST")])
+            else:
+                owner = next((register for register in sorted(control, key=len, reverse=True)
+                              if name.startswith(register + "_")), None)
+                if owner is None and name.startswith("IRQ_"):
+                    owner, name = "IRQ_STATUS", "IRQ_STATUS" + name[3:]
+                item = match_field(control[owner], name[len(owner) + 1:]) if owner else None
+                if item is None:
+                    errors.append(f"regs.{name}: not a register or field of the specification")
+                else:
+                    expect_model(errors, name, value, item.mask)
+        for register in control.values():
+            for item in register.fields:
+                if item.width == 32 or register.name == "IRQ_ENABLE" or len(register.fields) == 1:
+                    continue
+                label = (item.name or "_".join(words(item.text)[:2])).upper()
+                if not any(name.startswith(register.name.replace("IRQ_STATUS", "IRQ") + "_")
+                           and match_field(register, name[len(register.name) + 1:]
+                                           if not register.name == "IRQ_STATUS" else name[4:])
+                           is item for name in vars(regs) if name.isupper()):
+                    errors.append(f"{register.name}.{label}: in the specification, no constant "
+                                  f"in regs.py")
+
+        # control registers
+        addresses = {register.address(): register for register in control.values()}
+        if set(regs.CONTROL_MASK) != set(addresses):
+            errors.append(f"CONTROL_MASK addresses {sorted(map(hex, regs.CONTROL_MASK))} differ "
+                          f"from the specification's {sorted(map(hex, addresses))}")
+        if set(regs.CONTROL) != set(addresses) or set(regs.CONTROL_RESET) != set(addresses):
+            errors.append("CONTROL or CONTROL_RESET does not list the control registers")
+        for address, register in addresses.items():
+            expect_model(errors, f"CONTROL_MASK[{register.name}]", regs.CONTROL_MASK.get(address),
+                         register.mask(sizes))
+            expect_model(errors, f"CONTROL_RESET[{register.name}]",
+                         regs.CONTROL_RESET.get(address), register.reset)
+            expect_model(errors, f"NAMES[{address:#06x}]", regs.name(address), register.name)
+            expect_model(errors, f"{register.name} in READ_ONLY", address in regs.READ_ONLY,
+                         register.access == "RO")
+            expect_model(errors, f"{register.name} in COUNTERS", address in regs.COUNTERS,
+                         register.access == "RC")
+
+        # shadow registers
+        table = regs.FULL_SHADOW if build == "full" else regs.SHADOW
+        spec_shadow = {}
+        for register in shadow.values():
+            function = getattr(regs, register.name.lower(), None)
+            for word, index in enumerate(register.indices()):
+                address = register.address(*index)
+                spec_shadow[address] = (register, index, word)
+                if function is not None:
+                    expect_model(errors, f"regs.{register.name.lower()}{index}", function(*index),
+                                 address)
+                elif register.variables:
+                    errors.append(f"regs.{register.name.lower()}: missing")
+                label = register.name + "".join(f"[{value}]" for value in index)
+                expect_model(errors, f"NAMES[{address:#06x}]", regs.name(address), label)
+        if build == "full":
+            missing = set(spec_shadow) ^ set(table)
+        else:
+            missing = set(spec_shadow) ^ (set(table) | set(regs.UNPINNED))
+            notes.append(f"{build}: {len(regs.UNPINNED)} shadow registers the model does not "
+                         f"follow (refused by the generator), not compared")
+        for address in sorted(missing):
+            where = "specification" if address in spec_shadow else "model"
+            errors.append(f"shadow {address:#06x}: only in the {where}")
+        unread_bits = 0
+        for address, (mask, reset) in sorted(table.items()):
+            if address not in spec_shadow:
+                continue
+            register, index, word = spec_shadow[address]
+            label = regs.name(address)
+            wanted = register.mask(sizes, word)
+            if build != "full" and register.bitmap:
+                # bits of links or groups that the reduced build lacks, see the verification plan
+                unread_bits += bin(register.mask(read_spec("full")[1]["sizes"], word)
+                                   & ~wanted).count("1")
+                mask = mask & wanted
+            unpinned = regs.UNPINNED_BITS.get(address, 0)
+            expect_model(errors, f"{label} implemented bits", mask & ~unpinned, wanted & ~unpinned)
+            expect_model(errors, f"{label} reset", reset, register.reset_at(index))
+        if unread_bits:
+            notes.append(f"{build}: {unread_bits} bitmap bits of links and groups the build lacks "
+                         f"not compared")
+        if regs.UNPINNED_BITS:
+            notes.append(f"{build}: bits not followed by the model, not compared: "
+                         + ", ".join(f"{regs.name(a)} {m:#x}" for a, m in regs.UNPINNED_BITS.items()))
+    finally:
+        geo.use("full")
+    return errors, notes
+
+
+def expect_model(errors, label, got, wanted):
+    if got != wanted:
+        show = lambda value: hex(value) if isinstance(value, int) and not isinstance(value, bool) \
+            else value
+        errors.append(f"{label}: model {show(got)}, spec {show(wanted)}")
+
+
+def check_header():
+    registers, facts = read_spec("full")
+    errors, _ = compare_header(registers, facts)
+    assert not errors, "; ".join(errors)
+
+
+def check_model_full():
+    registers, facts = read_spec("full")
+    errors, _ = compare_model(registers, facts, "full")
+    assert not errors, "; ".join(errors)
+
+
+def check_model_reduced():
+    registers, facts = read_spec("reduced")
+    errors, _ = compare_model(registers, facts, "reduced")
+    assert not errors, "; ".join(errors)
+
+
+def main():
+    failed = False
+    for build in ("full", "reduced"):
+        try:
+            registers, facts = read_spec(build)
+        except Unreadable as error:
+            print(f"error: {error}")
+            failed = True
+            break
+        except Exception:
+            traceback.print_exc(file=sys.stdout)
+            failed = True
+            break
+        fields = sum(len(register.fields) for register in registers.values())
+        print(f"spec, {build} build: {len(registers)} registers, {fields} fields")
+        parts = [("model", lambda: compare_model(registers, facts, build))]
+        if build == "full":
+            parts.insert(0, ("header", lambda: compare_header(registers, facts)))
+        for label, compare in parts:
+            try:
+                errors, extra = compare()
+            except Unreadable as error:
+                print(f"error: {error}")
+                failed = True
+                continue
+            except Exception:
+                traceback.print_exc(file=sys.stdout)
+                failed = True
+                continue
+            if label == "header":
+                print(f"header: {extra} defines read")
+            else:
+                for note in extra:
+                    print(f"note: {note}")
+            for error in errors:
+                print(f"mismatch {label} ({build}): {error}")
+            print(f"{label} ({build}): {len(errors)} differences")
+            failed |= bool(errors)
+    print("TEST FAILED" if failed else "TEST PASSED")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
