@@ -176,12 +176,19 @@ Discovery
        ``dv/tb/tb_reduced.f``
      - ``tb_l1calo``
      - ``+test=<test>``
+   * - ``model/regs``
+     - ``dv/model/tests/check_regs.py``, run by ``python3`` with
+       ``PYTHONPATH=dv/model``
+     -
+     -
 
 ``dv/tb/tests.list`` and ``dv/tb/tests_reduced.list`` hold one test name per
 line. Blank lines and text after ``#`` are ignored. Each testbench is built
 once, even when several tests use it. The two top-level builds are the
 testbenches ``tb_l1calo`` and ``tb_l1calo_reduced``, and the cases of the
-reduced one are written with ``--geometry reduced``.
+reduced one are written with ``--geometry reduced``. The model checks, listed in
+``MODEL_CHECKS`` of ``scripts/run_tests.py``, have nothing to build and are
+judged by their log like every other test.
 
 Build and run
 ~~~~~~~~~~~~~
@@ -325,9 +332,10 @@ merges the data with ``verilator_coverage``, writes
 ``build/coverage/report.txt``. Uncovered lines and branches are listed in
 ``build/coverage/missed.txt``. ``TESTS`` selects tests as in ``make test``.
 
-The target fails when a test fails, when a test leaves no coverage data, when
-an exclusion matches nothing, when any line or branch figure of a unit or of
-the whole design is below 90% or when a cover point is not hit. The figures
+The target fails when a test fails, when a test other than a model check
+leaves no coverage data, when an exclusion matches nothing, when any line or
+branch figure of a unit or of the whole design is below 90% or when a cover
+point is not hit. The figures
 and the rules behind them are in ``doc/verification.rst``.
 
 Continuous integration

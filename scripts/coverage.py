@@ -139,6 +139,9 @@ def main():
         fail(f"{results} lists no test")
     data = []
     for test in tests:
+        # the model checks simulate nothing
+        if test["test"].startswith("model/"):
+            continue
         dat = tests_dir / test["test"] / "coverage.dat"
         if dat.is_file():
             data.append(dat)

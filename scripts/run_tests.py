@@ -30,6 +30,12 @@ TOP_BUILDS = (
      ["--geometry", "reduced"]),
 )
 
+# checks of the model and the header against the specification, run with Python and nothing to
+# build: id name and script
+MODEL_CHECKS = (
+    ("regs", "dv/model/tests/check_regs.py"),
+)
+
 VERILATOR_FLAGS = [
     "--binary",
     "--timing",
@@ -95,6 +101,11 @@ def discover():
                       OUT / "bin" / f"tb_{name}{variant}", verilator_options=["--output-groups", "0"])
         plan.benches[bench.name] = bench
         plan.tests.append(Test(f"unit/{name}{variant}", bench, [], OUT / "unit" / f"{name}{variant}"))
+
+    bench = Bench("model", "", None, ROOT / "dv" / "model", OUT / "bin" / "model")
+    for name, script in MODEL_CHECKS:
+        plan.benches[bench.name] = bench
+        plan.tests.append(Test(f"model/{name}", bench, [script], OUT / "model" / name))
 
     for prefix, bench_name, command_file, list_name, options in TOP_BUILDS:
         test_list = TOP_DIR / list_name
@@ -201,6 +212,8 @@ def compiler_cache():
 
 
 def build(bench, jobs, timeout):
+    if bench.command_file is None:
+        return bench
     if not bench.command_file.is_file():
         bench.error = f"{bench.command_file.relative_to(ROOT)} does not exist"
         return bench
@@ -272,9 +285,13 @@ def run(test, seed, timeout):
 
     command = [str(bench.build_dir / "obj" / f"V{bench.top}"),
                "+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs]
+    env = None
+    if bench.command_file is None:
+        command = [sys.executable, str(ROOT / plusargs[0])]
+        env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
     (test.run_dir / "command").write_text(" ".join(command) + "\n")
     log = test.run_dir / "run.log"
-    code, _ = run_logged(command, log, test.run_dir, timeout)
+    code, _ = run_logged(command, log, test.run_dir, timeout, env)
     test.seconds = time.monotonic() - start
     test.reason = verdict(code, log)
     test.status = "FAIL" if test.reason else "PASS"
