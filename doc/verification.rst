@@ -889,6 +889,74 @@ winning plane assigning into them and their positions, the regions where a
 template ahead of the assigning one fired in the winning plane and assigned
 elsewhere, and those where one fired in another plane.
 
+Register map
+------------
+
+The test ``model/regs`` (``dv/model/tests/check_regs.py``) compares the
+register tables of the interface specification with the register header
+``include/il_l1calo_regs.h`` and with the register definitions of the model
+(``dv/model/ilmodel/regs.py``). It runs without a simulation and fails on any
+difference in either direction. A table row, a header line or an expression
+that it cannot read fails the test, and so does a header constant that it
+cannot place.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Compared
+   * - control, shadow, readout and monitoring tables
+     - name, address of every index, access, bit position and width of every
+       field, reset value, values listed for a field
+   * - header
+     - every address macro over the index ranges of the specification, field
+       shift and mask, reset (every nonzero reset must be stated), index
+       ranges given in comments, the section and counter group of each
+       register, sizes, the link and group bit helpers, the field value
+       constants, the range bounds and the counter limit
+   * - ``regs.py``, full build
+     - addresses and names of the control and shadow registers, implemented
+       bits, reset values, the bit constants of ``CTRL``, ``STATUS`` and
+       ``IRQ_STATUS``, the read-only and counter lists, the range bounds
+   * - ``regs.py``, reduced build
+     - the same, for the shadow registers that the model follows
+
+Where the specification names a field or value only by a symbol or in words,
+the test holds the header's name for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Header name
+     - Specification
+   * - ``LINK_STATUS_CODE``
+     - status of the last crossing (bits 2:0)
+   * - ``RO_WATERMARK_HIGH``, ``RO_WATERMARK_LOW``
+     - the marks H and Lw
+   * - ``LINK_BCID_ERROR``
+     - status crossing mismatch
+   * - ``SPY_SOURCE_OUTPUT``
+     - source 0, object links
+
+A field described in words matches a header name whose words occur in order
+in the description outside its parentheses (``SPY_CTRL`` bits 15:8, input
+link select base B, match ``BASE``). Comments of the header are read only for
+index ranges (``c = 1 to 6``), the section headings and the counter group.
+The header states nothing of the reduced build, and the test fails if it
+mentions it.
+
+The test does not compare the following:
+
+* The 37 shadow registers of the reduced build that the model does not
+  follow and the plane-enable bits of planes 3 to 6 there (see the model
+  description). The generator refuses an access to those registers and reads
+  those bits as ``x``.
+* The bits of ``LINK_MASK[0]`` and ``GEOM_MASK[0]`` for links 9 to 31 and
+  groups 9 to 31 in the reduced build. The specification does not settle
+  whether they read back as written or read 0, and the model reads them as 0.
+* The readout and monitoring registers of the model, which are defined in
+  ``readout.py`` and ``monitor.py`` and not in ``regs.py``.
+
 Bound checkers and formal properties
 ------------------------------------
 
@@ -953,6 +1021,9 @@ by hand from the repository root:
 
 The reduced build is run the same way with ``-f dv/tb/tb_reduced.f`` and
 ``--geometry reduced``.
+
+``make test TESTS=model/regs`` runs the register map test alone, which takes
+about two seconds.
 
 .. list-table:: Plusargs
    :header-rows: 1
