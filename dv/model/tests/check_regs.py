@@ -1,4 +1,3 @@
-import inspect
 import itertools
 import re
 import sys
@@ -301,9 +300,12 @@ def read_register(cells, table, sizes, line):
         address = lambda index: addresses[index]
     else:
         expression, _, range_text = address_text.partition(", ")
-        variables = tuple(dict.fromkeys(brackets if brackets and brackets != ["0..1"] else
-                                        re.findall(r"[A-Za-z\u03b7](?![0-9A-Fa-f]*\b(?<=0x))",
+        variables = tuple(dict.fromkeys(re.findall(r"[A-Za-z\u03b7]",
                                                    re.sub(r"0x[0-9A-F]+", "", expression))))
+        if brackets:
+            if set(brackets) != set(variables):
+                raise Unreadable(f"{context}: indices {brackets} differ from those of the address")
+            variables = tuple(brackets)
         address = spec_expression(expression, variables)
         for text in [range_text, description]:
             for symbol, first, last in re.findall(
@@ -472,7 +474,7 @@ def read_header():
     index = 0
     guard = None
     while index < len(lines):
-        number_ = index + 1
+        first_line = index + 1
         line = lines[index]
         while line.endswith("\\"):
             index += 1
@@ -484,7 +486,7 @@ def read_header():
             end_line = index - 1
             while "*/" not in line[start:]:
                 if index >= len(lines):
-                    raise Unreadable(f"il_l1calo_regs.h:{number_}: comment not closed")
+                    raise Unreadable(f"il_l1calo_regs.h:{first_line}: comment not closed")
                 line += " " + lines[index].strip()
                 index += 1
             end = line.index("*/", start)
@@ -508,22 +510,22 @@ def read_header():
         if guard is None:
             match = re.fullmatch(r"#ifndef (\w+)", stripped)
             if not match:
-                raise Unreadable(f"il_l1calo_regs.h:{number_}: expected the include guard")
+                raise Unreadable(f"il_l1calo_regs.h:{first_line}: expected the include guard")
             guard = match.group(1)
             continue
         if stripped == f"#define {guard}" or (stripped == "#endif" and index == len(lines)):
             continue
         match = re.fullmatch(r"#define (IL_\w+)(?:\(([\w, ]*)\))? (.+)", stripped)
         if not match:
-            raise Unreadable(f"il_l1calo_regs.h:{number_}: unparsed line '{stripped}'")
+            raise Unreadable(f"il_l1calo_regs.h:{first_line}: unparsed line '{stripped}'")
         parameters = tuple(name.strip() for name in match.group(2).split(",")) \
             if match.group(2) else ()
         ranges = ranges or pending_ranges
         pending_ranges = {}
         if set(ranges) - set(parameters):
-            raise Unreadable(f"il_l1calo_regs.h:{number_}: range of "
+            raise Unreadable(f"il_l1calo_regs.h:{first_line}: range of "
                              f"{sorted(set(ranges) - set(parameters))} names no parameter")
-        defines.append(Define(match.group(1)[3:], parameters, match.group(3), number_, ranges,
+        defines.append(Define(match.group(1)[3:], parameters, match.group(3), first_line, ranges,
                               section, group))
     others = {define.name: define for define in defines}
     for define in defines:
@@ -607,7 +609,6 @@ def compare_header(registers, facts):
             continue
         enum = next((prefix for prefix in ENUM_PREFIXES if name.startswith(prefix)), None)
         if enum:
-            register, field_name = ENUM_PREFIXES[enum]
             header_fields.setdefault(("enum", enum), {})[name[len(enum):]] = define.value()
             continue
         errors.append(f"il_l1calo_regs.h:{define.line}: cannot tell what {define.name} states")
@@ -807,10 +808,9 @@ def compare_model(registers, facts, build):
                 if item.width == 32 or register.name == "IRQ_ENABLE" or len(register.fields) == 1:
                     continue
                 label = (item.name or "_".join(words(item.text)[:2])).upper()
-                if not any(name.startswith(register.name.replace("IRQ_STATUS", "IRQ") + "_")
-                           and match_field(register, name[len(register.name) + 1:]
-                                           if not register.name == "IRQ_STATUS" else name[4:])
-                           is item for name in vars(regs) if name.isupper()):
+                prefix = "IRQ_" if register.name == "IRQ_STATUS" else register.name + "_"
+                if not any(match_field(register, name[len(prefix):]) is item
+                           for name in vars(regs) if name.isupper() and name.startswith(prefix)):
                     errors.append(f"{register.name}.{label}: in the specification, no constant "
                                   f"in regs.py")
 
@@ -907,35 +907,36 @@ def check_model_reduced():
     assert not errors, "; ".join(errors)
 
 
+def attempt(action):
+    """The result of action, or None once the reason it could not run is printed."""
+    try:
+        return action()
+    except Unreadable as error:
+        print(f"error: {error}")
+    except Exception:
+        traceback.print_exc(file=sys.stdout)
+    return None
+
+
 def main():
     failed = False
     for build in ("full", "reduced"):
-        try:
-            registers, facts = read_spec(build)
-        except Unreadable as error:
-            print(f"error: {error}")
+        spec = attempt(lambda: read_spec(build))
+        if spec is None:
             failed = True
             break
-        except Exception:
-            traceback.print_exc(file=sys.stdout)
-            failed = True
-            break
+        registers, facts = spec
         fields = sum(len(register.fields) for register in registers.values())
         print(f"spec, {build} build: {len(registers)} registers, {fields} fields")
         parts = [("model", lambda: compare_model(registers, facts, build))]
         if build == "full":
             parts.insert(0, ("header", lambda: compare_header(registers, facts)))
         for label, compare in parts:
-            try:
-                errors, extra = compare()
-            except Unreadable as error:
-                print(f"error: {error}")
+            result = attempt(compare)
+            if result is None:
                 failed = True
                 continue
-            except Exception:
-                traceback.print_exc(file=sys.stdout)
-                failed = True
-                continue
+            errors, extra = result
             if label == "header":
                 print(f"header: {extra} defines read")
             else:
