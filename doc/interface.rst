@@ -981,12 +981,39 @@ H or more, low in the cycle after one in which the occupancy is Lw or less and
 below H, and otherwise holds its value. ``RO_THROTTLE_COUNT`` counts the slots
 with ``throttle`` high at phase 0.
 
-A window is copied from the pipeline into the derandomizer in the cycles that
-pipeline writes leave free. While accepts are at least three slots apart, the
-copy of every window ends before its rows can be overwritten. Accepts that come
-faster can leave a window slot whose row was overwritten before it was copied.
-Its record is then sent with the lost flag set, n = 0, and statuses and bitmap
-0, so a record never carries the towers of another crossing.
+A crossing is held in the pipeline as four rows. The crossing of slot N is
+written in the four cycles t(N) + 27 to t(N) + 30 (t(N) + 22 to t(N) + 25 in
+the reduced build), and a slot that carries no crossing writes nothing. Kept
+events without a window error are copied into the derandomizer in accept order,
+one row per cycle, in the cycles that pipeline writes leave free. A pipeline
+write always takes its cycle, and no row is read in it. Dropped events and
+windows in error are not copied and take no cycles.
+
+The rows to copy form one sequence: the events in accept order, the slots of
+each window in increasing order and the rows of each slot in order. A row is
+read in the first cycle that satisfies all of the following:
+
+* no pipeline write takes the cycle,
+* the cycle comes after the one in which the previous row of the sequence was
+  read,
+* the cycle is t(s) + 3 or later, where s is the accept slot of the row's
+  event.
+
+A reset clears the sequence. Window slot x is lost when the last of its four
+rows is read after the writes of a later slot x' that carried a crossing and
+has the same index modulo ``PIPE_DEPTH``, that is in a cycle after t(x') + 30
+(t(x') + 25 in the reduced build). Because the four writes of a crossing are
+consecutive and the rows are read in order, no earlier row of x can have been
+overwritten unless the last one was. A lost record is sent with the lost flag
+set, n = 0, and statuses and bitmap 0, so a record never carries the towers of
+another crossing. While accepts are at least three slots apart, every copy ends
+long before its rows can be overwritten, so no record is lost.
+
+Whether an accept is dropped can depend on how fast the stream took the events
+before it. The stream shows every drop, because the event numbers sent skip the
+number of each dropped accept and the next event sent has its dropped flag set.
+The kept events, and with them the copy sequence and every lost record, follow
+from the accepts and the event numbers seen.
 
 An event is a sequence of 64-bit beats with ``m_axis_tlast`` on its last beat.
 Beats have no fixed timing. One beat is transferred in every cycle in which
