@@ -259,10 +259,21 @@ from a trial run that drops nothing, and the high bound holds every event
 until the next drained block. Drops, ``throttle`` and blocking reads of
 ``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT`` (while the slot waits) are written
 only where both bounds agree, and elsewhere the generator stops. In lossy mode
-(accepts less than three slots apart) such an event is written as possibly
-dropped, and each record from the first fast accept until the stream drains
-as intact or lost, because the specification does not say which rows are
-overwritten.
+(accepts less than three slots apart) such an event is written with a
+``may_drop`` line instead, and the testbench decides its drop from the
+occupancy of the stream it sees.
+
+Only lossy mode allows accepts less than three slots apart, and there the
+model also follows the copy sequence of the specification. The rows of the
+kept windows are read one a cycle in accept order, in cycles without a
+pipeline write and from t(s) + 3 on, and a window slot is lost when its last
+row is read after the last write of the next crossing on its row.
+The rest of the sequence depends only on the first cycle in which the next row
+could be read, which is the copy state. Before each event, states earlier than
+its own first cycle are merged, because no later accept can read sooner. For
+every state the event may meet, the model writes the state it leads to when
+sent and when dropped and the records it loses. The testbench follows the
+states with the drops it sees, so every record is checked exactly.
 
 ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT`` and ``RO_WINDOW_ERROR_COUNT`` are not
 pinned down from t(s) + 1 to t(s) + 4 after an accept at t(s). A read that
@@ -348,9 +359,6 @@ Where the specification leaves a choice, the model takes the reading below.
      - 1, the window that was read
    * - accept with the crossing-zero that starts the slot
      - acts, and its window lies before the start
-   * - accepts less than three slots apart
-     - not pinned down (a record may be lost), the generator stops unless the
-       case is lossy, where each such record is written as intact or lost
    * - window of crossings from before a restart, read after the next
        crossing-zero
      - not pinned down (whether the window lies before the start), the
@@ -370,9 +378,8 @@ Not yet modelled
 
 The timing of the readout stream beyond the two occupancy bounds, so drops,
 ``throttle``, ``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT`` where the bounds
-disagree, which rows are lost by accepts less than three slots apart, and
-in-block writes to the readout range and in-block reads of ``RO_OCCUPANCY``
-and ``RO_THROTTLE_COUNT``. ``--stim`` does not read the
+disagree, and in-block writes to the readout range and in-block reads of
+``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT``. ``--stim`` does not read the
 ``force_flags`` and ``irq`` lines, so a hand-written stimulus cannot use
 them.
 

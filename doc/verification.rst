@@ -235,10 +235,22 @@ Expectation
    * - ``drained <block> <n> [<m>]``
      - by the first cycle of block ``block``, n (up to m) events have been
        sent in full
-   * - ``may_drop``, ``flag_open``, ``may_lose <offset> <7 beats>``
-     - follow an event line. They allow that event to be missing, take its
-       dropped flag from the event numbers seen, and allow the lost form of
-       the record at that beat offset
+   * - ``may_drop <block> <limit>``
+     - follows an event line. The event is sent when the crossings held at
+       the first cycle of block ``block`` are ``limit`` or fewer, counted from
+       the events seen before it and the cycles of their last beats, and is
+       missing otherwise
+   * - ``flag_open``
+     - follows an event line. Its dropped flag is taken from the event
+       numbers seen
+   * - ``lost_form <offset> <7 beats>``
+     - follows an event line and gives the lost form of its record at that
+       offset in the window
+   * - ``copy <state> <kept> <dropped> <lost>``
+     - follows an event line. In copy state ``state`` the event, when sent,
+       leads to state ``kept`` and loses the records whose offsets are the set
+       bits of ``lost``, and when dropped leads to ``dropped`` (``-`` where it
+       must be sent). The state is 0 after reset
 
 The header of block N must appear at t(N) + 54, where t(N) is the first cycle
 of the block. Because blocking accesses may take wait states, expectations are
@@ -584,11 +596,11 @@ with the same name.
      - drops, ``throttle`` and ``RO_OCCUPANCY`` where the model's two
        occupancy bounds agree, every event and record equal to the model
    * - ``readout_lost``
-     - accepts less than three slots apart, so pipeline rows are overwritten
-       before they are copied
-     - every record intact or in its lost form (bit 53 of the event
-       header), every event present or, where its drop depends on the
-       stream timing, missing
+     - accepts in every slot at L 480 and W 3, so pipeline rows are
+       overwritten before they are copied, then accepts 10 slots apart
+     - every event and record equal to the model, each drop that depends on
+       the stream timing against the occupancy of the stream seen, and the
+       lost records of each event from the copy sequence of the kept events
    * - ``readout_inject``
      - accepts of injected crossings, first with every link injected on
        every crossing, then half of the links on test pulses with a masked
@@ -1047,9 +1059,14 @@ Limitations
   (``ready`` with 0 beats), where the occupancy is the sum of the events
   held, and under a hold schedule where its two occupancy bounds agree (see
   the model description). Elsewhere every accept is taken as kept.
-* Accepts less than three slots apart are made only in ``readout_lost``.
-  The specification allows but does not pin down a lost record there, so each
-  such record is accepted intact or in its lost form.
+* Accepts less than three slots apart are made only in ``readout_lost``, in
+  the full build, with L 480 and a stream that is always ready. The reduced
+  build cannot lose a record, because U = 4 allows only W = 1, whose four rows
+  fit in the five free cycles of a slot.
+* While every slot carries a crossing, t(s) + 3 is a pipeline write cycle, so
+  the tests cannot tell the copy start of the specification from t(s) + 4. No
+  lossy case has a slot without a crossing, a reset or a restart while copies
+  are pending.
 * ``RO_OCCUPANCY``, ``RO_THROTTLE_COUNT`` and ``throttle`` depend on the
   stream timing. They are compared only where the stream is held or drained
   by a named block, and ``throttle`` is otherwise measured against a limit.

@@ -95,12 +95,21 @@ package tb_case_pkg;
     beat_t beats      [$];
     int    records;
     int    line;
-    // the event may be missing, its dropped flag follows the numbers seen, and the records of
-    // lost_offset may come as the lost records in lost_beats, seven beats each
+    // a may_drop event is dropped when the occupancy of the seen stream at the start of block
+    // accept_block is above limit, and its dropped flag follows the numbers seen
     bit    may_drop;
+    int    accept_block;
+    int    limit;
     bit    flag_open;
-    int    lost_offset[$];
-    beat_t lost_beats [$];
+    // lost form of the records of lost_offset, seven beats each
+    int    lost_offset  [$];
+    beat_t lost_beats   [$];
+    // copy states: in state copy_state, the event kept goes to copy_kept with the records of
+    // copy_lost (bit per offset) lost, and dropped goes to copy_dropped
+    int    copy_state   [$];
+    int    copy_kept    [$];
+    int    copy_dropped [$];
+    int    copy_lost    [$];
   endclass
 
   // crc-16/ccitt-false, byte table
@@ -747,30 +756,55 @@ package tb_case_pkg;
           drained_most.push_back(most);
         end
 
-        "may_drop", "flag_open", "may_lose": begin
+        "may_drop", "flag_open", "lost_form", "copy": begin
           tb_event entry;
           if (events.size() == 0) begin
             error("no event line before it");
             return 1;
           end
           entry = events[events.size()-1];
-          if (tokens[0] == "may_drop") begin
-            if (!arity(tokens, 1, 1)) return 1;
-            entry.may_drop = 1'b1;
-          end else if (tokens[0] == "flag_open") begin
-            if (!arity(tokens, 1, 1)) return 1;
-            entry.flag_open = 1'b1;
-          end else begin
-            int offset;
-            if (!arity(tokens, 2 + int'(RECORD_FIXED_BEATS), 2 + int'(RECORD_FIXED_BEATS)))
-              return 1;
-            if (!decimal_field(tokens[1], 0, entry.records - 1, "record offset", offset)) return 1;
-            entry.lost_offset.push_back(offset);
-            for (int index = 2; index < tokens.size(); index++) begin
-              if (!hex_field(tokens[index], AXIS_W, "beat", value)) return 1;
-              entry.lost_beats.push_back(value);
+          case (tokens[0])
+            "may_drop": begin
+              if (!arity(tokens, 3, 3)) return 1;
+              if (!decimal_field(tokens[1], 0, blocks.size() - 1, "block", entry.accept_block))
+                return 1;
+              if (!decimal_field(tokens[2], 0, 1_000, "occupancy limit", entry.limit)) return 1;
+              entry.may_drop = 1'b1;
             end
-          end
+            "flag_open": begin
+              if (!arity(tokens, 1, 1)) return 1;
+              entry.flag_open = 1'b1;
+            end
+            "lost_form": begin
+              int offset;
+              if (!arity(tokens, 2 + int'(RECORD_FIXED_BEATS), 2 + int'(RECORD_FIXED_BEATS)))
+                return 1;
+              if (!decimal_field(tokens[1], 0, entry.records - 1, "record offset", offset))
+                return 1;
+              entry.lost_offset.push_back(offset);
+              for (int index = 2; index < tokens.size(); index++) begin
+                if (!hex_field(tokens[index], AXIS_W, "beat", value)) return 1;
+                entry.lost_beats.push_back(value);
+              end
+            end
+            default: begin
+              int state;
+              int kept;
+              int dropped;
+              int lost;
+              if (!arity(tokens, 5, 5)) return 1;
+              if (!decimal_field(tokens[1], 0, 1_000_000, "copy state", state)) return 1;
+              if (!decimal_field(tokens[2], 0, 1_000_000, "copy state", kept)) return 1;
+              if (tokens[3] == "-") dropped = -1;
+              else if (!decimal_field(tokens[3], 0, 1_000_000, "copy state", dropped)) return 1;
+              if (!decimal_field(tokens[4], 0, (1 << entry.records) - 1, "lost records", lost))
+                return 1;
+              entry.copy_state.push_back(state);
+              entry.copy_kept.push_back(kept);
+              entry.copy_dropped.push_back(dropped);
+              entry.copy_lost.push_back(lost);
+            end
+          endcase
         end
 
         // throttle in every slot block cycle PHASES * block + phase from first to last

@@ -314,9 +314,17 @@ package tb_env_pkg;
     int cut_events;
     int records;
     int last_number = -1;
-    int dropped_allowed;
+
+    // exact drops and lost records: the size and last beat cycle of every event seen since the
+    // reset, the start cycle of every block, and the copy state the drops so far lead to
+    int sent_size[$];
+    longint unsigned sent_last[$];
+    longint unsigned block_cycle[int];
+    int copy_now;
+    int drops_checked;
+    int dropped_seen;
     int lost_records;
-    int lost_allowed;
+    int lost_checked;
 
     // throttle at phase 0 of every slot block, and in the block cycles that expect.txt lists
     int throttle_slots;
@@ -358,6 +366,7 @@ package tb_env_pkg;
     endfunction
 
     function void start_block(longint unsigned cycle, int block);
+      block_cycle[block] = cycle;
       if (block >= stim.ready_block) free = 1'b1;
       held = 1'b0;
       foreach (stim.hold_first[index]) begin
@@ -443,15 +452,58 @@ package tb_env_pkg;
       held_last = vif.m_axis_tlast;
     endfunction
 
-    function void lost(int index);
-      tb_event wanted = stim.events[index];
-      if (wanted.may_drop) begin
-        dropped_allowed++;
-        return;
+    // crossings held at the accept of an event, from the events seen before it
+    function int occupancy(tb_event wanted);
+      longint unsigned accept = block_cycle[wanted.accept_block];
+      int held = 0;
+      foreach (sent_size[index]) begin
+        if (sent_last[index] >= accept) held += sent_size[index];
       end
-      missing++;
-      log.error("stream", $sformatf(
-                "event %0d of expect.txt:%0d never seen", wanted.beats[0][23:0], wanted.line));
+      return held;
+    endfunction
+
+    // the drop of a may_drop event against the occupancy of the stream seen, and the next copy
+    // state, with the records lost in the event kept
+    function int resolve(int index, bit kept);
+      tb_event wanted = stim.events[index];
+      int number = int'(wanted.beats[0][23:0]);
+      int entry = -1;
+      if (wanted.may_drop) begin
+        int held = occupancy(wanted);
+        drops_checked++;
+        if (!kept) dropped_seen++;
+        if (kept != (held <= wanted.limit)) begin
+          log.error("stream", $sformatf(
+                    "event %0d (expect.txt:%0d) %s beside an occupancy of %0d, kept up to %0d",
+                    number,
+                    wanted.line,
+                    kept ? "sent" : "dropped",
+                    held,
+                    wanted.limit
+                    ));
+        end
+      end else if (!kept) begin
+        missing++;
+        log.error("stream", $sformatf(
+                  "event %0d of expect.txt:%0d never seen", number, wanted.line));
+      end
+      if (wanted.copy_state.size() == 0) return 0;
+      foreach (wanted.copy_state[position]) begin
+        if (wanted.copy_state[position] == copy_now) entry = position;
+      end
+      if (entry < 0) begin
+        log.error("stream", $sformatf(
+                  "event %0d (expect.txt:%0d) has no copy state %0d",
+                  number,
+                  wanted.line,
+                  copy_now
+                  ));
+        copy_now = -1;
+        return 0;
+      end
+      if (kept) copy_now = wanted.copy_kept[entry];
+      else if (wanted.copy_dropped[entry] >= 0) copy_now = wanted.copy_dropped[entry];
+      return kept ? wanted.copy_lost[entry] : 0;
     endfunction
 
     // the seen event is matched by its number among the expected events of this reset
@@ -480,27 +532,29 @@ package tb_env_pkg;
                   header
                   ));
       end else begin
+        int lost;
         while (next_event < found) begin
-          lost(next_event);
+          void'(resolve(next_event, 1'b0));
           next_event++;
         end
+        lost = resolve(found, 1'b1);
         if (by_reset) cut_events++;
-        if (same_event(cycle, stim.events[found], by_reset)) begin
+        if (same_event(cycle, stim.events[found], by_reset, lost)) begin
           exact++;
           if (!by_reset) records += stim.events[found].records;
         end
+        sent_size.push_back(stim.events[found].records == 0 ? 1 : stim.events[found].records);
+        sent_last.push_back(cycle);
         next_event  = found + 1;
         last_number = int'(header[23:0]);
       end
       current.delete();
     endfunction
 
-    // the expected beats, with the lost form of a record where the case allows it and the
-    // seen record header has its lost bit, and the dropped flag from the numbers seen where the
-    // case leaves it open
-    function void choose_beats(tb_event wanted, ref beat_t chosen[$]);
+    // the expected beats, with the lost form of the records that the copy state loses, and the
+    // dropped flag from the numbers seen where the case leaves it open
+    function void choose_beats(tb_event wanted, int lost, ref beat_t chosen[$]);
       int position = 1;
-      int seen_position = 1;
       int offset = 0;
       chosen = {wanted.beats[0]};
       if (wanted.flag_open) begin
@@ -508,35 +562,38 @@ package tb_env_pkg;
       end
       while (position < wanted.beats.size()) begin
         int length = int'(RECORD_FIXED_BEATS) + (int'(wanted.beats[position][8:0]) + 3) / 4;
-        int alternative = -1;
+        int form = -1;
         foreach (wanted.lost_offset[index]) begin
-          if (wanted.lost_offset[index] == offset) alternative = index;
+          if (wanted.lost_offset[index] == offset) form = index;
         end
-        if (alternative >= 0) lost_allowed++;
-        if (alternative >= 0 && seen_position < current.size()
-            && current[seen_position][53] === 1'b1) begin
-          beat_t lost[$] = wanted.lost_beats;
-          int first = int'(RECORD_FIXED_BEATS) * alternative;
+        if (form >= 0) lost_checked++;
+        if (lost[offset] && form < 0) begin
+          log.error("stream", $sformatf(
+                    "expect.txt:%0d: record %0d is lost with no lost form given",
+                    wanted.line,
+                    offset
+                    ));
+        end
+        if (lost[offset] && form >= 0) begin
+          int first = int'(RECORD_FIXED_BEATS) * form;
           lost_records++;
           for (int beat = first; beat < first + int'(RECORD_FIXED_BEATS); beat++) begin
-            chosen.push_back(lost[beat]);
+            chosen.push_back(wanted.lost_beats[beat]);
           end
-          seen_position += int'(RECORD_FIXED_BEATS);
         end else begin
           for (int beat = 0; beat < length && position + beat < wanted.beats.size(); beat++) begin
             chosen.push_back(wanted.beats[position+beat]);
           end
-          seen_position += length;
         end
         position += length;
         offset++;
       end
     endfunction
 
-    function bit same_event(longint unsigned cycle, tb_event wanted, bit by_reset);
+    function bit same_event(longint unsigned cycle, tb_event wanted, bit by_reset, int lost);
       int number = int'(wanted.beats[0][23:0]);
       beat_t chosen[$];
-      choose_beats(wanted, chosen);
+      choose_beats(wanted, lost, chosen);
       for (int index = 0; index < current.size() && index < chosen.size(); index++) begin
         if (current[index] !== chosen[index]) begin
           log.error("stream", $sformatf(
@@ -585,10 +642,13 @@ package tb_env_pkg;
         if (current.size() != 0) finish_event(cycle, 1'b1);
         while (next_event < stim.events.size() && stim.events[next_event].reset <= reset_count)
         begin
-          lost(next_event);
+          void'(resolve(next_event, 1'b0));
           next_event++;
         end
       end
+      sent_size.delete();
+      sent_last.delete();
+      copy_now = 0;
       reset_count++;
     endfunction
 
@@ -599,7 +659,7 @@ package tb_env_pkg;
                   "%0d beats left over after the last m_axis_tlast", current.size()));
       end
       while (next_event < stim.events.size()) begin
-        lost(next_event);
+        void'(resolve(next_event, 1'b0));
         next_event++;
       end
     endfunction
@@ -1321,7 +1381,7 @@ package tb_env_pkg;
       sink.finish();
       if (sink.compare) begin
         section("events checked", log.total("stream"), $sformatf(
-                "%0d exact of %0d expected, %0d seen, %0d missing, %0d extra, %0d cut by reset, %0d records, %0d of %0d drained points, %0d dropped and %0d records lost where allowed (%0d allowed)",
+                "%0d exact of %0d expected, %0d seen, %0d missing, %0d extra, %0d cut by reset, %0d records, %0d of %0d drained points, %0d dropped of %0d drops decided by the stream, %0d lost of %0d records with a lost form",
                 sink.exact,
                 stim.events.size(),
                 sink.seen,
@@ -1331,9 +1391,10 @@ package tb_env_pkg;
                 sink.records,
                 sink.drained_checked,
                 stim.drained_block.size(),
-                sink.dropped_allowed,
+                sink.dropped_seen,
+                sink.drops_checked,
                 sink.lost_records,
-                sink.lost_allowed
+                sink.lost_checked
                 ), "stream");
       end
       begin

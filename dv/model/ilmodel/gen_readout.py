@@ -748,24 +748,49 @@ def readout_inject():
     return case
 
 
-@test
-def readout_lost():
+def lossy_case(name, seed, readout):
+    """A case with a scheduled sink that is always ready and accepts closer than three slots."""
     from . import gen
 
-    case = ReadoutCase("readout_lost", 110,
-                       Ready("always", 0, 0, scheduled=True, lossy=True))
-    rng = case.rng
-    settings = gen.menu_settings(rng)
-    settings[regs.READOUT] = readout_value(480, 3)
+    case = ReadoutCase(name, seed, Ready("always", 0, 0, scheduled=True, lossy=True))
+    settings = gen.menu_settings(case.rng)
+    settings[regs.READOUT] = readout
     case.start(settings)
-    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    case.skew = case.rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    return case
 
-    # accepts in every slot at L 480 and W 3 read rows that are written again 32 slots later.
-    # The crossings they read are nearly empty, so the stream keeps up with the copy and the
-    # derandomizer fills with windows not yet copied.
+
+def lossy_slot(case, fc, light):
+    """A crossing, nearly empty where a window reads it, so that the stream keeps up with the
+    copy and the derandomizer fills with windows not yet copied."""
+    from . import gen
+
+    if light:
+        raw = traffic.noise(case.rng, traffic.empty(), 0.004, top=3)
+    else:
+        raw = gen.moderate(case.rng)
+    comment = "crossing-zero" if fc & 1 else "resync" if fc & 2 else ""
+    return case.slot(raw, fc=fc, comment=comment)
+
+
+def lossy_close(case, accepts, drained):
+    case.readout.ready.drained = drained
+    stop_slot(case, case.rng)
+    case.stim.idle(case.drain_cycles(accepts, "always"))
+    case.readout.ready.drained += (blocks(case),)
+    waiting_blocks(case, 2, "stream drained")
+    for address in (RO_OCCUPANCY, RO_ACCEPT_COUNT, RO_WINDOW_ERROR_COUNT):
+        case.stim.read(address)
+    case.stim.end(24)
+
+
+@test
+def readout_lost():
+    case = lossy_case("readout_lost", 110, readout_value(480, 3))
+
+    # accepts in every slot at L 480 and W 3 read rows that are written again 32 slots later
     burst = range(490, 530)
     spaced = range(650, 700, 10)
-    drained = 640
     light = range(burst[0] - 480, burst[-1] - 477)
     accepts = []
     for count in range(spaced[-1] + 6):
@@ -773,20 +798,9 @@ def readout_lost():
         if count in burst or count in spaced:
             fc |= ACCEPT
             accepts.append(3)
-        if count in light:
-            raw = traffic.noise(rng, traffic.empty(), 0.004, top=3)
-        else:
-            raw = gen.moderate(rng)
-        case.slot(raw, fc=fc, comment="crossing-zero" if fc & 1 else "")
-    case.readout.ready.drained = (drained,)
-    stop_slot(case, rng)
-    case.stim.idle(case.drain_cycles(accepts, "always"))
-    case.readout.ready.drained += (blocks(case),)
-    waiting_blocks(case, 2, "stream drained")
-    for address in (RO_OCCUPANCY, RO_ACCEPT_COUNT, RO_WINDOW_ERROR_COUNT):
-        case.stim.read(address)
-    case.stim.end(24)
-    case.notes.append(f"accepts in slots {burst[0]} to {burst[-1]} at L 480 and W 3, a record "
-                      "of those may be lost and an event may be dropped, then accepts every "
-                      f"10 slots from slot {spaced[0]} after the stream has drained")
+        lossy_slot(case, fc, count in light)
+    lossy_close(case, accepts, (640,))
+    case.notes.append(f"accepts in slots {burst[0]} to {burst[-1]} at L 480 and W 3, which "
+                      "lose records and drop events, then accepts every 10 slots from slot "
+                      f"{spaced[0]} after the stream has drained")
     return case

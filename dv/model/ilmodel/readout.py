@@ -24,6 +24,12 @@ RECORD_FIXED_BEATS = 7
 BITMAP_BEATS = 4
 LOST_BIT = 53
 
+# pipeline rows of a crossing, written from t(N) + 27 (t(N) + 22 in the reduced build), and the
+# first cycle after the accept in which its rows may be read
+PIPE_ROWS = 4
+WRITE_FULL, WRITE_REDUCED = 27, 22
+COPY_START = 3
+
 RO_WATERMARK = 0x8000
 RO_OCCUPANCY = 0x8004
 RO_ACCEPT_COUNT = 0x8008
@@ -67,7 +73,7 @@ class Event:
     sent: int = None
     may_drop: bool = False
     flag_open: bool = False
-    may_lose: bool = False
+    copy: list = field(default_factory=list)
 
 
 @dataclass
@@ -76,7 +82,8 @@ class Ready:
     then `pattern`. A scheduled sink is also held low over the blocks of `holds` (first block,
     block that ends the hold), and `drained` names the blocks by whose start every event
     accepted before them must have been sent. With `lossy`, accepts may come faster than every
-    three slots, and an accept whose drop depends on the stream timing may be dropped or not."""
+    three slots, an accept whose drop depends on the stream timing is decided by the testbench
+    from the stream it sees, and the records lost follow from the drops by the copy sequence."""
     pattern: str = "always"
     block: int = 0
     beats: int = 0
@@ -105,7 +112,6 @@ class Readout:
         self.mark_changes = [(0, watermark_reset())]
         self.throttle_clears = [0]
         self.late_reads = []
-        self.lossy_until = -1
         self.drop_open = False
         self.throttle = None
         self.trial = False
@@ -150,15 +156,10 @@ class Readout:
     def accept(self, cycle, slot):
         self.sync(cycle + 1)
         if self.last_accept is not None and slot.count - self.last_accept < ACCEPT_SPACING \
-                and not self.trial:
-            if not self.ready.lossy or self.schedule is None:
-                raise StimulusError(f"cycle {cycle}: accepts {slot.count - self.last_accept} "
-                                    "slots apart can lose window rows, which is not pinned down")
-            # rows can be lost from here until the stream is drained, the accept before
-            # included
-            self.lossy_until = self.schedule.next_drained(cycle)
-            if self.events:
-                self.events[-1].may_lose = True
+                and not self.trial and not (self.ready.lossy and self.schedule is not None):
+            raise StimulusError(f"cycle {cycle}: accepts {slot.count - self.last_accept} slots "
+                                "apart can lose records, which only a lossy scheduled sink "
+                                "models")
         self.last_accept = slot.count
         latency = slot.settings.readout_latency
         window = slot.settings.readout_window or 1
@@ -179,7 +180,6 @@ class Readout:
 
         event = Event(self.next_number, self.reset_number, cycle, slot.count, latency, window,
                       error, slots=[] if error else rows)
-        event.may_lose = cycle < self.lossy_until
         self.next_number = (self.next_number + 1) & NUMBER_MASK
         self.events.append(event)
         size = 1 if error else window
@@ -322,6 +322,8 @@ class Readout:
             self.schedule.check_drained(self)
             self.throttle = self.throttle_trace()
             self.fill_late_reads()
+        if self.ready.lossy and self.schedule is not None:
+            CopySequence(self.control.slots, self.reset_starts).follow(self.events)
 
     def throttle_trace(self):
         """Occupancy of every cycle for the earliest and the latest releases, and throttle for
@@ -424,13 +426,20 @@ class Readout:
             words = " ".join(f"{beat:016x}" for beat in beats)
             lines.append(f"{kind} {event.reset} {words}")
             if event.may_drop:
-                lines.append("may_drop")
+                size = 1 if event.error else event.window
+                block = self.timeline.block_start.index(event.cycle)
+                lines.append(f"may_drop {block} {4 * geo.DERAND_EVENTS - size}")
             if event.flag_open:
                 lines.append("flag_open")
-            if event.may_lose:
-                for offset, record in enumerate(event.slots):
+            lost = 0
+            for _, _, _, mask in event.copy:
+                lost |= mask
+            for offset, record in enumerate(event.slots):
+                if lost >> offset & 1:
                     words = " ".join(f"{beat:016x}" for beat in lost_beats(offset, record.count))
-                    lines.append(f"may_lose {offset} {words}")
+                    lines.append(f"lost_form {offset} {words}")
+            for state, kept, dropped, mask in event.copy:
+                lines.append(f"copy {state} {kept} {'-' if dropped is None else dropped} {mask}")
         if self.schedule is not None:
             return lines + self.throttle_cycle_lines()
         return lines + self.throttle_lines()
@@ -502,10 +511,15 @@ class Readout:
             text += (", stream held in blocks " + (", ".join(holds) or "none")
                      + f", throttle pinned down in {pinned} block cycles")
             open_drops = sum(event.may_drop for event in self.events)
-            may_lose = sum(len(event.slots) for event in self.sent() if event.may_lose)
-            if open_drops or may_lose:
-                text += (f", {open_drops} events may be dropped and {may_lose} records may be "
-                         "lost, as the stream timing decides")
+            if open_drops:
+                text += f", {open_drops} drops decided by the stream"
+            if self.ready.lossy:
+                lossy = sum(any(mask for *_, mask in event.copy) for event in self.events)
+                always = sum(all(mask for *_, mask in event.copy) and bool(event.copy)
+                             for event in self.events)
+                states = max((len(event.copy) for event in self.events), default=0)
+                text += (f", records lost in {lossy} events for some drops and in {always} for "
+                         f"every drop, up to {states} copy states an event")
             return text
         text += (f", drops follow the occupancy rule for the {self.held_stream} accepts made "
                  "while the stream was held and the others are taken as not dropped")
@@ -547,10 +561,6 @@ class Schedule:
     def free(self, cycle):
         return cycle >= self.free_from and not any(first <= cycle < last
                                                    for first, last in self.holds)
-
-    def next_drained(self, cycle):
-        later = [first for first in self.drained if first > cycle]
-        return later[0] if later else self.timeline.cycles + 1
 
     def place(self, accept, size, error, window, beats=None, counted=True):
         """The earliest and latest releases of a kept event, or of one that may be dropped
@@ -599,6 +609,72 @@ class Schedule:
         return lines
 
 
+class CopySequence:
+    """Rows of the kept windows read from the pipeline one a cycle in accept order, in the
+    cycles that pipeline writes leave free. All that the rest of the sequence depends on is the
+    first cycle in which the next row could be read, and that is the copy state. Every event
+    gets the states it may meet, with their successors and lost records."""
+
+    def __init__(self, slots, reset_starts):
+        offset = WRITE_FULL if geo.PIPE_DEPTH >= 64 else WRITE_REDUCED
+        last_reset = max(reset_starts, default=-1)
+        self.writes = set()
+        self.written = {}
+        for slot in slots:
+            if slot.crossing and slot.cycle > last_reset:
+                self.writes.update(range(slot.cycle + offset, slot.cycle + offset + PIPE_ROWS))
+                self.written[slot.count] = slot.cycle + offset + PIPE_ROWS - 1
+        self.last = max(self.written, default=0)
+
+    def free(self, cycle):
+        while cycle in self.writes:
+            cycle += 1
+        return cycle
+
+    def overwritten(self, count):
+        """Cycle of the last write of the next crossing on the row of slot `count`."""
+        later = count + geo.PIPE_DEPTH
+        while later <= self.last:
+            if later in self.written:
+                return self.written[later]
+            later += geo.PIPE_DEPTH
+        return None
+
+    def copy(self, state, event):
+        """The state after a kept event and its lost records, a bit per offset."""
+        cycle = state
+        lost = 0
+        for offset, record in enumerate(event.slots):
+            for _ in range(PIPE_ROWS):
+                cycle = self.free(cycle) + 1
+            limit = self.overwritten(record.count)
+            if limit is not None and cycle - 1 > limit:
+                lost |= 1 << offset
+        return cycle, lost
+
+    def follow(self, events):
+        if len({event.reset for event in events}) > 1:
+            raise StimulusError("a lossy sink takes no reset after the first")
+        number = {}
+        states = {0}
+        for event in events:
+            if event.dropped or event.error:
+                continue
+            # every later accept comes no earlier, so states before this one's first read cycle
+            # are the same state
+            first = event.cycle + COPY_START
+            reached = set()
+            for state in sorted(states):
+                start = self.free(max(state, first))
+                after, lost = self.copy(start, event)
+                reached.add(after)
+                if event.may_drop:
+                    reached.add(start)
+                for key in (state, start, after):
+                    number.setdefault(key, len(number))
+                dropped = number[start] if event.may_drop else None
+                event.copy.append((number[state], number[after], dropped, lost))
+            states = reached
 def expect_read(access, value):
     if access.data is None:
         access.data = value

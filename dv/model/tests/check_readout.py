@@ -3,8 +3,10 @@ import numpy as np
 from ilmodel import geometry as geo
 from ilmodel import regs, traffic
 from ilmodel.gen_readout import ACCEPT, ReadoutCase, readout_value
+from ilmodel.chip import SlotRecord
 from ilmodel.readout import (RO_ACCEPT_COUNT, RO_DROP_COUNT, RO_OCCUPANCY, RO_THROTTLE_COUNT,
-                             RO_WATERMARK, Library, Ready, lost_beats, record_beats)
+                             RO_WATERMARK, CopySequence, Event, Library, Ready, lost_beats,
+                             record_beats)
 from ilmodel.stim import StimulusError
 
 
@@ -169,8 +171,42 @@ def check_lossy_accepts():
     case.readout.ready.drained = (35,)
     case.close(raw)
     events = case.run().readout.events
-    assert [event.may_lose for event in events] == [False, True, True, True, False]
+    # at L 6 every copy ends long before its rows are written again
     assert not any(event.dropped or event.may_drop for event in events)
+    assert all(len(event.copy) == 1 and event.copy[0][3] == 0 for event in events)
+
+
+def copy_case(slots, accepts, open_drops=()):
+    records = [SlotRecord(100 + 9 * count, count, crossing, 0, False, 0, None, 0)
+               for count, crossing in slots]
+    events = []
+    for number, slot in enumerate(accepts):
+        window = [records[count] for count in range(slot - 480, slot - 477)]
+        events.append(Event(number, 0, records[slot].cycle, slot, 480, 3, False, slots=window,
+                            may_drop=number in open_drops))
+    return CopySequence(records, []), events
+
+
+def check_copy_sequence():
+    # slots of nine cycles, writes in phases 0 to 3 and five free cycles a slot, so the
+    # k-th of accepts in every slot reads the last row of its first window slot in slot
+    # (12k + 3) // 5 after the first accept. That is after the write of slot s + 32 at
+    # phase 3 of s + 35 from k = 25 on, and the same holds for the other two slots.
+    sequence, events = copy_case([(count, True) for count in range(560)], range(490, 516))
+    sequence.follow(events)
+    assert [event.copy[0][3] for event in events] == [0] * 25 + [7]
+
+    # with the fourth accept dropped the last one reads as the 25th and keeps its records
+    sequence, events = copy_case([(count, True) for count in range(560)], range(490, 516),
+                                 open_drops=(3,))
+    sequence.follow(events)
+    lost = {state: mask for state, _, _, mask in events[-1].copy}
+    assert sorted(lost.values()) == [0, 7] and len(events[4].copy) == 2
+
+    # a slot without a crossing writes nothing, so its row keeps the older crossing
+    sequence, _ = copy_case([(count, count != 522) for count in range(560)], [])
+    assert sequence.overwritten(10) is None
+    assert sequence.overwritten(11) == 100 + 9 * 523 + 30
 
 
 def check_reduced_record_layout():
