@@ -445,7 +445,7 @@ Top-level tests
    * - ``readout``, ``readout_full_occupancy``, ``readout_orbit``,
        ``readout_links``, ``readout_resync``, ``readout_reset``,
        ``readout_reset_access``, ``readout_throttle``, ``readout_midrun``,
-       ``readout_lost``, ``readout_inject``
+       ``readout_lost``, ``readout_lost_mix``, ``readout_inject``
      - the readout, listed with the testbench tests
    * - ``soak``, ``soak_short``
      - a working day of traffic shifts, retunes, link faults, accepts,

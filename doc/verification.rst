@@ -601,6 +601,11 @@ with the same name.
      - every event and record equal to the model, each drop that depends on
        the stream timing against the occupancy of the stream seen, and the
        lost records of each event from the copy sequence of the kept events
+   * - ``readout_lost_mix``
+     - L 480 with accepts in every slot at W 1 and then at W 2, and at W 3
+       one and two slots apart with three windows in error at L 481 early in
+       that run, then accepts 10 slots apart
+     - as ``readout_lost``
    * - ``readout_inject``
      - accepts of injected crossings, first with every link injected on
        every crossing, then half of the links on test pulses with a masked
@@ -1059,10 +1064,10 @@ Limitations
   (``ready`` with 0 beats), where the occupancy is the sum of the events
   held, and under a hold schedule where its two occupancy bounds agree (see
   the model description). Elsewhere every accept is taken as kept.
-* Accepts less than three slots apart are made only in ``readout_lost``, in
-  the full build, with L 480 and a stream that is always ready. The reduced
-  build cannot lose a record, because U = 4 allows only W = 1, whose four rows
-  fit in the five free cycles of a slot.
+* Accepts less than three slots apart are made only in ``readout_lost`` and
+  ``readout_lost_mix``, in the full build, with L 480 and a stream that is
+  always ready. The reduced build cannot lose a record, because U = 4 allows
+  only W = 1, whose four rows fit in the five free cycles of a slot.
 * While every slot carries a crossing, t(s) + 3 is a pipeline write cycle, so
   the tests cannot tell the copy start of the specification from t(s) + 4. No
   lossy case has a slot without a crossing, a reset or a restart while copies

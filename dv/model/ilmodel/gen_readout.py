@@ -804,3 +804,42 @@ def readout_lost():
                       "lose records and drop events, then accepts every 10 slots from slot "
                       f"{spaced[0]} after the stream has drained")
     return case
+
+
+@test
+def readout_lost_mix():
+    case = lossy_case("readout_lost_mix", 111, readout_value(480, 1))
+
+    # W 1 in every slot keeps up with the copy, W 2 in every slot and W 3 one and two slots
+    # apart fall behind by three rows a slot until records are lost. Early in the W 3 run,
+    # L 481 puts three windows in error, which are kept but take no copy cycles.
+    single = set(range(490, 510))
+    double = set(range(520, 590))
+    triple = {count for count in range(710, 815) if (count - 710) % 3 != 2}
+    spaced = set(range(920, 970, 10))
+    commits = {512: (480, 2), 700: (480, 3), 719: (481, 3), 726: (480, 3)}
+    windows = {}
+    for counts, window in ((single, 1), (double, 2), (triple, 3), (spaced, 3)):
+        windows.update({count: window for count in counts})
+    for count in (719, 720, 726, 727):
+        windows.pop(count, None)
+    light = {count - 480 + offset for count, window in windows.items()
+             for offset in range(window)}
+    accepts = []
+    resync = None
+    for count in range(max(spaced) + 6):
+        fc = 1 if count == 0 else 0
+        if count in windows:
+            fc |= ACCEPT
+            accepts.append(windows[count])
+        if count == resync:
+            fc |= 2
+        slot = lossy_slot(case, fc, count in light)
+        if count in commits:
+            case.commit_window(slot, *commits[count])
+            resync = count + 1
+    lossy_close(case, accepts, (700, 910))
+    case.notes.append("L 480, accepts in every slot at W 1 and then W 2, W 3 one and two "
+                      "slots apart with three windows in error at L 481 early on, then every "
+                      "10 slots after the stream has drained")
+    return case
