@@ -354,6 +354,16 @@ an event whose number is not found there is counted as extra, which also
 catches a duplicate. A matched event must equal its line beat for beat and in
 length. The first differing beat is reported.
 
+An event passed over that has a ``may_drop`` line is not missing. Instead the
+sink adds up the crossings of the events it has seen whose last beat came at
+or after the first cycle of the event's accept block, and the event must be
+missing exactly when that sum is above the line's limit. The same check is
+made for such an event that is seen. The sink also follows the ``copy``
+states, from state 0 after reset, taking each event in turn as sent or
+dropped. A seen event must use the lost form of the records that its state
+loses and no other, and an event met in a state that its lines do not list
+fails.
+
 The first cycle of a reset ends the event in progress, which must then match
 a ``partial`` line, and every event expected before the reset that was not
 seen is missing. After the last cycle, beats without ``m_axis_tlast`` and
