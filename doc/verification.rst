@@ -358,7 +358,10 @@ An event passed over that has a ``may_drop`` line is not missing. Instead the
 sink adds up the crossings of the events it has seen whose last beat came at
 or after the first cycle of the event's accept block, and the event must be
 missing exactly when that sum is above the line's limit. The same check is
-made for such an event that is seen. The sink also follows the ``copy``
+made for such an event that is seen. The report also counts the decisions
+that would change if every last beat came one cycle earlier or later, which
+are the only ones that test whether an event is held in the cycle of its last
+beat. The sink also follows the ``copy``
 states, from state 0 after reset, taking each event in turn as sent or
 dropped. A seen event must use the lost form of the records that its state
 loses and no other, and an event met in a state that its lines do not list
@@ -1082,6 +1085,11 @@ Limitations
   the tests cannot tell the copy start of the specification from t(s) + 4. No
   lossy case has a slot without a crossing, a reset or a restart while copies
   are pending.
+* None of the drops that the sink decides from the stream in ``readout_lost``
+  and ``readout_lost_mix`` (seed 1) would change if every last beat came one
+  cycle earlier or later, so the cycle in which an event stops being held is
+  not tested. The hold and release lines work on whole blocks and cannot place
+  a last beat next to an accept.
 * ``RO_OCCUPANCY``, ``RO_THROTTLE_COUNT`` and ``throttle`` depend on the
   stream timing. They are compared only where the stream is held or drained
   by a named block, and ``throttle`` is otherwise measured against a limit.

@@ -322,6 +322,7 @@ package tb_env_pkg;
     longint unsigned block_cycle[int];
     int copy_now;
     int drops_checked;
+    int drops_sharp;
     int dropped_seen;
     int lost_records;
     int lost_checked;
@@ -452,12 +453,13 @@ package tb_env_pkg;
       held_last = vif.m_axis_tlast;
     endfunction
 
-    // crossings held at the accept of an event, from the events seen before it
-    function int occupancy(tb_event wanted);
+    // crossings held at the accept of an event, from the events seen before it, with their
+    // last beats moved by shift cycles
+    function int occupancy(tb_event wanted, int shift);
       longint unsigned accept = block_cycle[wanted.accept_block];
       int held = 0;
       foreach (sent_size[index]) begin
-        if (sent_last[index] >= accept) held += sent_size[index];
+        if (longint'(sent_last[index]) + shift >= longint'(accept)) held += sent_size[index];
       end
       return held;
     endfunction
@@ -469,8 +471,10 @@ package tb_env_pkg;
       int number = int'(wanted.beats[0][23:0]);
       int entry = -1;
       if (wanted.may_drop) begin
-        int held = occupancy(wanted);
+        int held = occupancy(wanted, 0);
         drops_checked++;
+        if ((occupancy(wanted, -1) <= wanted.limit) != (occupancy(wanted, 1) <= wanted.limit))
+          drops_sharp++;
         if (!kept) dropped_seen++;
         if (kept != (held <= wanted.limit)) begin
           log.error("stream", $sformatf(
@@ -1381,7 +1385,7 @@ package tb_env_pkg;
       sink.finish();
       if (sink.compare) begin
         section("events checked", log.total("stream"), $sformatf(
-                "%0d exact of %0d expected, %0d seen, %0d missing, %0d extra, %0d cut by reset, %0d records, %0d of %0d drained points, %0d dropped of %0d drops decided by the stream, %0d lost of %0d records with a lost form",
+                "%0d exact of %0d expected, %0d seen, %0d missing, %0d extra, %0d cut by reset, %0d records, %0d of %0d drained points, %0d dropped of %0d drops decided by the stream (%0d of them change if releases move by a cycle), %0d lost of %0d records with a lost form",
                 sink.exact,
                 stim.events.size(),
                 sink.seen,
@@ -1393,6 +1397,7 @@ package tb_env_pkg;
                 stim.drained_block.size(),
                 sink.dropped_seen,
                 sink.drops_checked,
+                sink.drops_sharp,
                 sink.lost_records,
                 sink.lost_checked
                 ), "stream");
