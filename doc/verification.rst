@@ -276,18 +276,16 @@ cycle ``obj_valid`` and ``obj_sof`` must be low. A frame is counted as checked
 once its last word has been compared, and as exact when none of its 36 words,
 ``obj_valid`` or ``obj_sof`` differed.
 
-Two kinds of cycles are not compared:
+The model refuses a stimulus in which the slot runs outside slot blocks, so
+the slot is stopped in every ``idle``, ``end`` and blocking-access cycle. The
+low check therefore also covers the frames that would follow those cycles,
+for example the blocking accesses made after a restart has drained.
 
-* Cycles whose frame would belong to a crossing started outside every block
-  while the slot may run (after a crossing-zero was driven since the last
-  reset). This happens in the ``end`` cycles, because the chip keeps
-  processing crossings that no ``obj`` line describes. The report gives their
-  number.
-* The first cycle of a reset, and every cycle whose outputs follow a sampled
-  reset. The first cycle is skipped because the Reset section can be read as
-  asking either for idle outputs there or for the registered state of the
-  cycle before. A reset ends every expected frame still in flight, and such a
-  frame is counted as cut by reset.
+The first cycle of a reset, and every cycle whose outputs follow a sampled
+reset, are not compared. The first cycle is skipped because the Reset section
+can be read as asking either for idle outputs there or for the registered
+state of the cycle before. A reset ends every expected frame still in flight,
+and such a frame is counted as cut by reset.
 
 Every object header seen near its due cycle is matched by its crossing number
 against the expected headers of the recent blocks (within 27 cycles), and its

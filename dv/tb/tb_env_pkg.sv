@@ -728,7 +728,6 @@ package tb_env_pkg;
     tb_log log;
 
     bit used[OBJ_RING];
-    bit loose[OBJ_RING];
     longint unsigned due[OBJ_RING];
     int block_of[OBJ_RING];
     int word_of[OBJ_RING];
@@ -748,7 +747,6 @@ package tb_env_pkg;
     int frames_cut;
     int mismatches;
     int quiet_checked;
-    int quiet_skipped;
     int latency_min = -1;
     int latency_max = -1;
     int latency_count;
@@ -832,20 +830,6 @@ package tb_env_pkg;
       end
     endfunction
 
-    // a cycle outside every block while the slot may run can start a crossing that no obj
-    // line describes, and its frame is not checked
-    function void mark(longint unsigned cycle, bit undescribed);
-      loose[int'(cycle%longint'(OBJ_RING))] = undescribed;
-    endfunction
-
-    function bit described(longint unsigned cycle);
-      for (int back = LATENCY_CYCLES; back < LATENCY_CYCLES + FRAME_WORDS; back++) begin
-        if (cycle >= longint'(back) && loose[int'((cycle-longint'(back))%longint'(OBJ_RING))])
-          return 0;
-      end
-      return 1;
-    endfunction
-
     function void check(longint unsigned cycle, obj_sample_t observed[OUT_LINKS]);
       int slot = int'(cycle % longint'(OBJ_RING));
       if (!active) return;
@@ -880,12 +864,12 @@ package tb_env_pkg;
           checked++;
           if (errors[block] == 0) exact++;
         end
-      end else if (described(cycle)) begin
+      end else begin
+        // the model refuses a case whose slot runs outside slot blocks, so this also holds
+        // through the blocking accesses made after a restart
         quiet_checked++;
         if (observed[0].valid !== 1'b0) mismatch(cycle, -1, "obj_valid high outside a frame");
         if (observed[0].sof !== 1'b0) mismatch(cycle, -1, "obj_sof high outside a frame");
-      end else begin
-        quiet_skipped++;
       end
 
       if (observed[0].valid === 1'b1 && observed[0].sof === 1'b1) measure(cycle, observed);
@@ -1074,7 +1058,6 @@ package tb_env_pkg;
     bit reset_now;
     bit reset_sampled;
     bit reset_seen;
-    bit slot_may_run;
 
     // region flags forced low by force_flags, plane p in bit p - 1
     logic [FULL_PLANES-1:0] flag_force = '0;
@@ -1214,12 +1197,9 @@ package tb_env_pkg;
       apb.drive(cycle, reset_now);
       sink.drive(cycle);
       if (!reset_now && fast[FC_ACCEPT]) sink.accept_seen = 1'b1;
-      if (reset_now) slot_may_run = 1'b0;
-      else if (fast[FC_CROSSING_ZERO]) slot_may_run = 1'b1;
       for (int plane = 1; plane < FULL_PLANES; plane++) begin
         flag_force[plane] = cycle >= force_from[plane] && cycle < force_to[plane];
       end
-      board.mark(cycle, slot_may_run && kind != CMD_SLOT);
     endfunction
 
     function void end_cycle();
@@ -1338,12 +1318,11 @@ package tb_env_pkg;
               unfinished
               ), "expect");
       section("mismatches", log.total("mismatch"), $sformatf(
-              "%0d, obj_valid low checked in %0d other cycles, not checked in %0d cycles after undescribed crossings",
+              "%0d, obj_valid low checked in %0d other cycles",
               log.total(
                   "mismatch"
               ),
-              board.quiet_checked,
-              board.quiet_skipped
+              board.quiet_checked
               ), "mismatch");
       section("latency", int'(!latency_ok), latency_text);
       section("crossing numbers", board.crossings_expected_wrong + board.crossings_seen_wrong,
