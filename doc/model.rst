@@ -315,13 +315,13 @@ by the CRC, so the generator fills them with random words, which the model
 ignores. The object frame keeps the layout of the full build with one region
 code, at most one e/γ object and one jet and nine link bad flags.
 
-The shadow registers of the reduced build are ``ROW_FACTOR`` 0 to 5,
+The reduced build uses the settings of ``ROW_FACTOR`` 0 to 5,
 ``COL_FACTOR`` 0 and 1, ``LINK_MASK[0]`` for links 0 to 8 and ``GEOM_MASK[0]``
 for groups 0 to 8, besides the registers that do not depend on the size. The
-specification keeps every control and shadow register of the full build in the
-reduced build, reading back as written. The model does not follow that yet. It
-stops with an error on an access to a shadow address that the reduced build
-does not use, and writes a read of ``PLANE_CTRL`` with ``x`` as its data.
+register map of the model is that of the full build in every build, with the
+same implemented bits, so every shadow register reads back as written. The
+settings of rows, columns, links, groups and planes that the reduced build
+does not have are ignored when a bank is decoded.
 
 Readings of the specification
 -----------------------------
@@ -457,7 +457,9 @@ stopped before the final idle cycles and every crossing has its slot block.
 The tests of ``dv/tb/tests_reduced.list`` run in the reduced build, where the
 traffic generators place their deposits by the sizes of the build. Three of
 them are listed only there (``physics_eg``, ``monitor_small`` and
-``readout_small``), and the others are also full-build tests.
+``readout_small``), and the others are also full-build tests. ``regs`` there
+reads every shadow register of the full build, those that the reduced build
+does not use included, and ``PLANE_CTRL`` with its unused plane bits.
 ``eg_priority`` checks every decoy against the model before it writes the
 case, and stops with an error when a pattern does not give the intended
 firing, cluster ET or saturation flag.

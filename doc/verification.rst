@@ -780,6 +780,10 @@ name written with ``--geometry reduced``.
    * - ``physics_eg``
      - 2,000 crossings with e/γ showers in the core, 1,312 candidate regions
      - every frame exact
+   * - ``regs``
+     - the full-build case, with every shadow register of the full build,
+       those that the reduced build does not use included
+     - every read back as written, ``PLANE_CTRL`` with its unused plane bits
    * - ``monitor_meet``, ``monitor_meet_spy``, ``monitor_meet_inject``,
        ``monitor_meet_irq``, ``monitor_meet_irq_mon``,
        ``monitor_meet_irq_ctl``, ``monitor_meet_irq_ro``,

@@ -1,7 +1,6 @@
 import numpy as np
 
 from . import geometry as geo
-from .stim import DONT_CARE, StimulusError
 
 CHIP_ID = 0x494C4331
 
@@ -90,6 +89,7 @@ def col_factor(column):
 
 
 def _shadow_table(geometry):
+    # address: (implemented bits, reset value)
     links = 3 * geometry.rows // 2
     groups = (geometry.rows // 2) * (geometry.cols // 2)
     core = geometry.rows - 2 * geometry.halo
@@ -117,21 +117,12 @@ def _shadow_table(geometry):
 
 
 def _follow_geometry():
-    # address: (implemented bits, reset value)
-    global SHADOW, UNPINNED, UNPINNED_BITS
-    SHADOW = _shadow_table(geo.CURRENT)
-
-    # addresses and bits that the full build has and a smaller build does not, which the
-    # model does not follow yet, so accesses to them are refused or left unchecked
-    UNPINNED = frozenset(FULL_SHADOW) - frozenset(SHADOW)
-    UNPINNED_BITS = {}
-    unused_planes = (1 << 6) - (1 << geo.PLANES)
-    if unused_planes:
-        UNPINNED_BITS[PLANE_CTRL] = unused_planes
     Settings._cache.clear()
 
 
-FULL_SHADOW = _shadow_table(geo.FULL)
+# every build keeps the registers of the full build, and a smaller one ignores the settings of
+# rows, columns, links, groups and planes that it does not have
+SHADOW = _shadow_table(geo.FULL)
 
 CONTROL_MASK = {
     ID: 0xFFFF_FFFF, CTRL: 0x3, STATUS: 0x3F, IRQ_STATUS: 0xFF, IRQ_ENABLE: 0xFF,
@@ -174,8 +165,6 @@ def name(address):
 def region_of(address):
     """Which part of the map an address falls in: control, shadow, mon, readout or unmapped."""
     address &= 0xFFFC
-    if address in UNPINNED:
-        raise StimulusError(f"{name(address)} is not pinned down in the {geo.CURRENT.name} build")
     if address in CONTROL_MASK:
         return "control"
     if address in SHADOW:
@@ -201,9 +190,7 @@ def merge(old, data, strobe, implemented):
 
 
 def readback(address, value):
-    """Expected read of a shadow register after writing value, x where it is not pinned down."""
-    if address in UNPINNED_BITS:
-        return DONT_CARE
+    """Expected read of a shadow register after writing value."""
     return value & SHADOW[address][0]
 
 
