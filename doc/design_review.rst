@@ -185,7 +185,7 @@ Each was checked against the specification and the design as built.
        slot boundary, the old phase keeps running for six slots with no new
        crossing until every crossing has left, then the slot waits for a
        crossing-zero.
-     - ``tb_ctl`` (restart, drain, waiting, a crossing-zero in the stop cycle); top-level test ``restart``.
+     - ``tb_ctl`` (restart, drain, waiting, a crossing-zero in the stop cycle); top-level tests ``restart`` and ``restart_edges`` (a restart at phase 0 and a crossing-zero in the stop cycle).
    * - S5
      - Self-check reports false faults when a plane is disabled, since a
        disabled plane produces no flags while the others do.

@@ -244,7 +244,9 @@ link is marked down. A crossing-zero in that cycle is ignored and counted. The
 next crossing-zero starts the slot again as after reset, as crossing 0, and the
 links align on it. The slot index is not reloaded, so the first slot after the
 restart has the index that slot k + 7 would have had. A restart request while
-draining or waiting is ignored.
+draining or waiting is ignored. This includes a write that completes in the
+cycle of the crossing-zero that starts the slot, because the slot is still
+waiting in that cycle.
 
 Latency
 ~~~~~~~

@@ -368,10 +368,14 @@ The generator avoids the cases that the specification does not settle at all:
 a commit still pending when the slot stops, fast commands other than an accept
 with the crossing-zero that starts the slot, a read of ``BCID`` while the slot
 is not running, and a read of ``SLOT_INDEX`` while the slot waits after a
-restart. It also stops on a fast command in the cycle the slot stops and on
-``CTRL.RESTART`` written at phase 8 or 0, although the Restart section of the
-specification gives the effect of a crossing-zero in that cycle and of a
-restart completing at phase 0.
+restart. It also stops on a resync, accept or test pulse in the cycle the
+slot stops, where the Restart section of the specification gives only the
+effect of a crossing-zero.
+
+A write of ``CTRL.RESTART`` that completes in a phase-0 cycle of a running
+slot drains from that slot on, and one that completes in the cycle of the
+crossing-zero that starts the slot is ignored. A crossing-zero in the cycle
+the slot stops is ignored and counted.
 
 Not yet modelled
 ----------------
@@ -431,6 +435,11 @@ Top-level tests
        crossing-zeros and a restart request ignored while draining, a commit
        made while draining, the waiting state, a new crossing-zero with links at
        new skews
+   * - ``restart_edges``
+     - restarts whose writes complete at phase 0 (alone and with a
+       crossing-zero) and at phase 8, a crossing-zero in the cycle the slot
+       stops, a restart completing with the crossing-zero that starts the
+       slot, blocking accesses while the slot is stopped
    * - ``monitor_links``, ``monitor_hot``, ``monitor_selfcheck``,
        ``monitor_spy``, ``monitor_inject``, ``monitor_reset``, and the meets
        ``monitor_meet``, ``monitor_meet_spy``, ``monitor_meet_inject``,

@@ -489,6 +489,14 @@ with the same name.
      - ``CTRL.RESTART`` with its six draining slots, the waiting state and the
        start at the next crossing-zero
      - every frame exact, no frame for the slots without a crossing
+   * - ``restart_edges``
+     - restarts whose writes complete at phase 0, at phase 0 together with a
+       crossing-zero, and at phase 8, a crossing-zero and link frames in the
+       cycle the slot stops, a restart written with the crossing-zero that
+       starts the slot, blocking accesses while stopped
+     - every frame exact, no frame for the slot of a phase-0 restart or after
+       the ignored crossing-zero, ``STATUS``, ``SLOT_INDEX``,
+       ``CZ_IGNORED_COUNT`` and ``IRQ_STATUS`` as the model gives them
    * - ``monitor_links``
      - CRC errors, crossing-number mismatches and both at once on two links
        per crossing, skews 0 to 8, a masked link, a link that drops in
@@ -784,6 +792,9 @@ name written with ``--geometry reduced``.
      - the full-build case, with every shadow register of the full build,
        those that the reduced build does not use included
      - every read back as written, ``PLANE_CTRL`` with its unused plane bits
+   * - ``restart_edges``
+     - the full-build case at reduced size
+     - as in the full build
    * - ``monitor_meet``, ``monitor_meet_spy``, ``monitor_meet_inject``,
        ``monitor_meet_irq``, ``monitor_meet_irq_mon``,
        ``monitor_meet_irq_ctl``, ``monitor_meet_irq_ro``,
@@ -1192,26 +1203,12 @@ The port-level slot timing comes from a reference model, ``il_slot_ref``,
 which follows the specification from ``fast_cmd``, ``rst`` and completed
 writes of ``CTRL.RESTART``. It gives t(N), the crossing number, the slot index
 and whether a crossing-zero was acted on. A restart takes effect at the first
-phase 0 after the cycle in which its write completes. The slot index after a
-restart continues with the index of the last draining slot plus one.
-
-Two inputs are left out of the proofs on ``il_l1calo``, and the Python model
-refuses the same two stimuli. The Restart section of the specification gives
-the effect of both: a restart whose write completes in a phase-0 cycle takes
-effect at that phase 0, and a crossing-zero in the cycle in which the slot
-stops is ignored and counted. ``tb_ctl`` drives a crossing-zero in the stop
-cycle, but no proof and no top-level test checks either case.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Input left out
-     - Behaviour of the design
-   * - a write of ``CTRL.RESTART`` that completes in a phase-0 cycle
-     - the slot starting in that cycle already drains and its crossing has no
-       output frame. At t(0) the restart is ignored.
-   * - a crossing-zero in the cycle in which a drained slot stops
-     - ignored, the slot stays stopped
+phase 0 from the cycle in which its write completes, so a write completing at
+phase 0 drains that slot, and a write completing in the cycle of the
+crossing-zero that starts the slot is ignored. A crossing-zero in the cycle in
+which the slot stops is ignored. The slot index after a restart continues with
+the index of the last draining slot plus one. No restart or crossing-zero input
+is left out of the proofs on ``il_l1calo``.
 
 Results
 ~~~~~~~

@@ -36,43 +36,6 @@ module il_l1calo_harness
     end
   end
 
-  // Two inputs are left out: a restart written in a phase-0 cycle and a
-  // crossing-zero in the cycle in which a drained slot stops. Their outcome is
-  // specified but not modelled by the harness.
-  logic running;
-  logic [PHASE_W-1:0] phase;
-  logic links_down;
-  logic restart_write;
-
-  il_slot_ref u_slot_ref (
-      .clk           (clk),
-      .rst           (rst),
-      .fast_cmd      (fast_cmd),
-      .psel          (psel),
-      .penable       (penable),
-      .pwrite        (pwrite),
-      .paddr         (paddr),
-      .pwdata        (pwdata),
-      .pstrb         (pstrb),
-      .pready        (pready),
-      .running       (running),
-      .phase         (phase),
-      .crossing      (),
-      .crossing_start(),
-      .zero          (),
-      .bcid          (),
-      .slot_index    (),
-      .links_down    (links_down)
-  );
-
-  assign restart_write = psel && penable && pwrite && pready && pstrb[0] &&
-      pwdata[CTRL_RESTART] && paddr[APB_ADDR_W-1:2] == REG_CTRL[APB_ADDR_W-1:2];
-
-  always_comb begin
-    assume (!(restart_write && running && phase == '0));
-    assume (!(links_down && !rst && fast_cmd[FC_CROSSING_ZERO]));
-  end
-
   il_apb_assume u_apb_assume (
       .clk    (clk),
       .psel   (psel),

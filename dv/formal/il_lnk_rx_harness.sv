@@ -45,41 +45,6 @@ module il_lnk_rx_harness
     end
   end
 
-  // same input rules as il_l1calo_harness
-  logic running;
-  logic [PHASE_W-1:0] phase;
-  logic links_down;
-  logic restart_write;
-
-  il_slot_ref u_slot_ref (
-      .clk           (clk),
-      .rst           (rst),
-      .fast_cmd      (fast_cmd),
-      .psel          (psel),
-      .penable       (penable),
-      .pwrite        (pwrite),
-      .paddr         (paddr),
-      .pwdata        (pwdata),
-      .pstrb         (pstrb),
-      .pready        (pready),
-      .running       (running),
-      .phase         (phase),
-      .crossing      (),
-      .crossing_start(),
-      .zero          (),
-      .bcid          (),
-      .slot_index    (),
-      .links_down    (links_down)
-  );
-
-  assign restart_write = psel && penable && pwrite && pready && pstrb[0] &&
-      pwdata[CTRL_RESTART] && paddr[APB_ADDR_W-1:2] == REG_CTRL[APB_ADDR_W-1:2];
-
-  always_comb begin
-    assume (!(restart_write && running && phase == '0));
-    assume (!(links_down && !rst && fast_cmd[FC_CROSSING_ZERO]));
-  end
-
   il_apb_assume u_apb_assume (
       .clk    (clk),
       .psel   (psel),

@@ -45,12 +45,14 @@ module il_slot_ref
   logic                    draining;
   logic [     DRAIN_W-1:0] drain;
   logic                    restart_write;
+  logic                    restart_taken;
   logic                    restart_d;
 
   // the values below describe the current port cycle, the registers the cycle before
   assign boundary = running_q && phase_q == LAST_PHASE;
   assign stop = boundary && draining_q && drain_q == DRAIN_LAST;
-  assign start = !rst && (!running_q || stop) && fast_cmd[FC_CROSSING_ZERO];
+  // a crossing-zero in the cycle of the stop is ignored
+  assign start = !rst && !running_q && fast_cmd[FC_CROSSING_ZERO];
 
   always_comb begin
     running = running_q && !stop;
@@ -64,8 +66,8 @@ module il_slot_ref
 
     if (boundary && !stop) begin
       slot_index = slot_q + 1'b1;
-      draining = draining_q || restart_q;
-      drain = draining_q ? drain_q + 1'b1 : DRAIN_W'(restart_q);
+      draining = draining_q || restart_taken;
+      drain = draining_q ? drain_q + 1'b1 : DRAIN_W'(restart_taken);
       crossing = !draining;
       zero = crossing && fast_cmd[FC_CROSSING_ZERO];
       bcid = zero ? '0 : bcid_q + 1'b1;
@@ -92,19 +94,12 @@ module il_slot_ref
   assign crossing_start = running && crossing && phase == '0;
   assign links_down = rst || stop;
 
-  // restart request, acted on at the first phase 0 after the write
+  // restart request, acted on at the first phase 0 from the cycle of the write on, and
+  // ignored in the cycle of the crossing-zero that starts the slot
   assign restart_write = psel && penable && pwrite && pready && pstrb[0] && pwdata[CTRL_RESTART] &&
       paddr[APB_ADDR_W-1:2] == REG_CTRL[APB_ADDR_W-1:2];
-
-  always_comb begin
-    restart_d = restart_q;
-    if (boundary) begin
-      restart_d = 1'b0;
-    end
-    if (restart_write && running && !draining) begin
-      restart_d = 1'b1;
-    end
-  end
+  assign restart_taken = restart_q || (restart_write && running_q && !draining_q);
+  assign restart_d = restart_taken && !boundary;
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -281,9 +281,12 @@ class Control:
         if self.state == DRAINING:
             self.drain_left -= 1
             if self.drain_left == 0:
-                if value:
-                    raise StimulusError(f"cycle {cycle}: fast command in the cycle the slot stops")
+                if value & ~1:
+                    raise StimulusError(f"cycle {cycle}: a fast command other than a "
+                                        "crossing-zero in the cycle the slot stops")
                 self.stop(cycle)
+                if value & 1:
+                    self.ignore_cz(cycle)
                 return
         if self.state == RUNNING and self.restart_request:
             self.state = DRAINING
@@ -470,12 +473,11 @@ class Control:
         if address == regs.CTRL:
             if low & regs.CTRL_COMMIT_REQUEST:
                 pending.append(lambda: self.request_commit(cycle))
-            if low & regs.CTRL_RESTART:
-                if self.state == RUNNING:
-                    phase = (cycle - self.origin) % geo.PHASES
-                    if phase in (0, geo.PHASES - 1):
-                        raise StimulusError(f"cycle {cycle}: restart written at phase {phase}, "
-                                            "too close to a phase 0, which the model does not follow")
+            if low & regs.CTRL_RESTART and self.state == RUNNING:
+                # a write completing at phase 0 drains that slot already
+                if (cycle - self.origin) % geo.PHASES == 0:
+                    self.restart_request = True
+                else:
                     pending.append(lambda: setattr(self, "restart_request", True))
             return 0
         if address == regs.IRQ_STATUS:

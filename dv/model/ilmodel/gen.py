@@ -901,6 +901,82 @@ def restart():
     return case
 
 
+@test
+def restart_edges():
+    case = Case("restart_edges", 101)
+    rng = case.rng
+    case.start(menu_settings(rng))
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+
+    def run(count, first_comment):
+        slot = case.slot(moderate(rng), fc=1, comment=first_comment)
+        for _ in range(count - 1):
+            slot = case.slot(moderate(rng))
+        return slot
+
+    def drain(first_fc=0, comment="drain"):
+        slots = [case.idle_slot(fc=first_fc, comment=f"{comment} 1")]
+        for number in range(2, 7):
+            slots.append(case.idle_slot(comment=f"{comment} {number}"))
+        return slots
+
+    # a restart completing at phase 0 drains that slot, and a crossing-zero at the stop is
+    # ignored and counted
+    slot = run(12, "crossing-zero")
+    case.apb_read(slot, 2, regs.IRQ_STATUS)
+    case.apb_write(slot, 4, regs.IRQ_STATUS, 0xFF, err=0)
+    case.apb_write(slot, 8, regs.CTRL, regs.CTRL_RESTART, err=0)
+    slots = drain(comment="restart at phase 0, drain")
+    case.apb_read(slots[0], 2, regs.STATUS, regs.STATUS_RUNNING | regs.STATUS_DRAINING, 0)
+    case.apb_read(slots[5], 6, regs.CZ_IGNORED_COUNT, 0, 0)
+    slot = case.idle_slot(fc=1, comment="stop, crossing-zero ignored")
+    case.frames(slot, moderate(rng), bcid=0)
+    case.apb_read(slot, 2, regs.STATUS, regs.STATUS_WAITING, 0)
+    case.apb_read(slot, 6, regs.CZ_IGNORED_COUNT, 1, 0)
+    slot = case.idle_slot(comment="waiting")
+    case.frames(slot, moderate(rng), bcid=1)
+    case.apb_read(slot, 2, regs.IRQ_STATUS, regs.IRQ_CZ_IGNORED, 0)
+    case.apb_write(slot, 4, regs.IRQ_STATUS, 0xFF, err=0)
+
+    # a restart completing in the cycle of the crossing-zero that starts the slot is ignored,
+    # and the slot index goes on from the slot of the stop
+    slot = case.idle_slot(comment="waiting")
+    case.apb_write(slot, 8, regs.CTRL, regs.CTRL_RESTART, err=0)
+    for link in range(0, geo.LINKS, 2):
+        case.skew[link] = (case.skew[link] + 5) % (geo.MAX_SKEW + 1)
+    slot = case.slot(moderate(rng), fc=1, comment="crossing-zero with a restart")
+    case.apb_read(slot, 2, regs.SLOT_INDEX, 12 + 6, 0)
+    case.apb_read(slot, 6, regs.STATUS, regs.STATUS_RUNNING, 0)
+    for _ in range(11):
+        slot = case.slot(moderate(rng))
+    case.apb_read(slot, 2, regs.STATUS, regs.STATUS_RUNNING, 0)
+
+    # a restart completing at phase 0 wins over a crossing-zero in that cycle
+    case.apb_write(slot, 8, regs.CTRL, regs.CTRL_RESTART, err=0)
+    drain(first_fc=1, comment="restart with a crossing-zero, drain")
+    slot = case.idle_slot(comment="stop")
+    case.apb_read(slot, 2, regs.STATUS, regs.STATUS_WAITING, 0)
+    case.apb_read(slot, 6, regs.CZ_IGNORED_COUNT, 2, 0)
+
+    # a restart completing at phase 8 drains from the next slot, and the stopped slot is
+    # followed by blocking accesses
+    slot = run(10, "crossing-zero")
+    case.apb_write(slot, 7, regs.CTRL, regs.CTRL_RESTART, err=0)
+    slots = drain(comment="restart at phase 8, drain")
+    case.apb_read(slots[0], 2, regs.STATUS, regs.STATUS_RUNNING | regs.STATUS_DRAINING, 0)
+    case.stim.idle(6)
+    case.stim.read(regs.STATUS, regs.STATUS_WAITING, 0)
+    case.stim.write(regs.SCRATCH, 0x5EED_0001)
+    case.stim.read(regs.SCRATCH, 0x5EED_0001, 0)
+    case.stim.read(regs.CZ_IGNORED_COUNT, 2, 0)
+    case.stim.idle(70)
+    case.stim.read(regs.STATUS, regs.STATUS_WAITING, 0)
+
+    run(8, "crossing-zero after blocking accesses")
+    case.finish(moderate(rng), reads=(regs.CZ_IGNORED_COUNT, regs.STATUS))
+    return case
+
+
 TESTS.update(READOUT_TESTS)
 TESTS.update(MONITOR_TESTS)
 TESTS.update(TRIGGER_TESTS)

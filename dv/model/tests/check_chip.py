@@ -117,6 +117,25 @@ def check_restart_drain():
     assert case.stim.items[-2].data == 1
 
 
+def check_restart_at_phase_zero_and_stop():
+    case = little_case(2)
+    raw = traffic.empty()
+    case.slot(raw, fc=1)
+    slot = case.slot(raw)
+    case.apb_write(slot, 8, regs.CTRL, regs.CTRL_RESTART, err=0)
+    for _ in range(6):
+        case.idle_slot()
+    case.idle_slot(fc=1)
+    slot = case.idle_slot()
+    case.apb_write(slot, 8, regs.CTRL, regs.CTRL_RESTART, err=0)
+    case.slot(raw, fc=1)
+    case.slot(raw)
+    case.finish(raw, reads=(regs.CZ_IGNORED_COUNT,))
+    model = case.run()
+    assert [crossing.block for crossing in model.crossings] == [0, 1, 10, 11, 12]
+    assert [crossing.slot_index for crossing in model.crossings] == [0, 1, 8, 9, 10]
+    assert case.stim.items[-2].data == 1
+
 def check_reset_drops_frames_in_flight():
     case = little_case(0)
     raw = traffic.empty()
