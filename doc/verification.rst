@@ -962,7 +962,8 @@ cannot place.
        bits, reset values, the bit constants of ``CTRL``, ``STATUS`` and
        ``IRQ_STATUS``, the read-only and counter lists, the range bounds
    * - ``regs.py``, reduced build
-     - the same, for the shadow registers that the model follows
+     - the same, against the shadow registers of the full build, which every
+       build keeps and reads back as written
 
 Where the specification names a field or value only by a symbol or in words,
 the test holds the header's name for it.
@@ -990,13 +991,6 @@ mentions it.
 
 The test does not compare the following:
 
-* The 37 shadow registers of the reduced build that the model does not
-  follow and the plane-enable bits of planes 3 to 6 there (see the model
-  description). The generator refuses an access to those registers and reads
-  those bits as ``x``.
-* The bits of ``LINK_MASK[0]`` and ``GEOM_MASK[0]`` for links 9 to 31 and
-  groups 9 to 31 in the reduced build. The specification does not settle
-  whether they read back as written or read 0, and the model reads them as 0.
 * The readout and monitoring registers of the model, which are defined in
   ``readout.py`` and ``monitor.py`` and not in ``regs.py``.
 

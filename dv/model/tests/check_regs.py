@@ -832,8 +832,13 @@ def compare_model(registers, facts, build):
             expect_model(errors, f"{register.name} in COUNTERS", address in regs.COUNTERS,
                          register.access == "RC")
 
-        # shadow registers
-        table = regs.FULL_SHADOW if build == "full" else regs.SHADOW
+        # shadow registers, those of the full build in every build
+        table = regs.SHADOW
+        if build != "full":
+            full_registers, full_facts = read_spec("full")
+            shadow = {register.name: register for register in full_registers.values()
+                      if register.table == "shadow"}
+            sizes = full_facts["sizes"]
         spec_shadow = {}
         for register in shadow.values():
             function = getattr(regs, register.name.lower(), None)
@@ -847,36 +852,17 @@ def compare_model(registers, facts, build):
                     errors.append(f"regs.{register.name.lower()}: missing")
                 label = register.name + "".join(f"[{value}]" for value in index)
                 expect_model(errors, f"NAMES[{address:#06x}]", regs.name(address), label)
-        if build == "full":
-            missing = set(spec_shadow) ^ set(table)
-        else:
-            missing = set(spec_shadow) ^ (set(table) | set(regs.UNPINNED))
-            notes.append(f"{build}: {len(regs.UNPINNED)} shadow registers the model does not "
-                         f"follow (refused by the generator), not compared")
+        missing = set(spec_shadow) ^ set(table)
         for address in sorted(missing):
             where = "specification" if address in spec_shadow else "model"
             errors.append(f"shadow {address:#06x}: only in the {where}")
-        unread_bits = 0
         for address, (mask, reset) in sorted(table.items()):
             if address not in spec_shadow:
                 continue
             register, index, word = spec_shadow[address]
             label = regs.name(address)
-            wanted = register.mask(sizes, word)
-            if build != "full" and register.bitmap:
-                # bits of links or groups that the reduced build lacks, see the verification plan
-                unread_bits += bin(register.mask(read_spec("full")[1]["sizes"], word)
-                                   & ~wanted).count("1")
-                mask = mask & wanted
-            unpinned = regs.UNPINNED_BITS.get(address, 0)
-            expect_model(errors, f"{label} implemented bits", mask & ~unpinned, wanted & ~unpinned)
+            expect_model(errors, f"{label} implemented bits", mask, register.mask(sizes, word))
             expect_model(errors, f"{label} reset", reset, register.reset_at(index))
-        if unread_bits:
-            notes.append(f"{build}: {unread_bits} bitmap bits of links and groups the build lacks "
-                         f"not compared")
-        if regs.UNPINNED_BITS:
-            notes.append(f"{build}: bits not followed by the model, not compared: "
-                         + ", ".join(f"{regs.name(a)} {m:#x}" for a, m in regs.UNPINNED_BITS.items()))
     finally:
         geo.use("full")
     return errors, notes
