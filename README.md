@@ -63,7 +63,7 @@ port. The specification is `doc/interface.rst`.
 |---|---|
 | `rtl/` | the design: `il_pkg.sv`, interfaces in `rtl/if/`, wrappers in `rtl/lib/`, one folder per unit, the top `il_l1calo.sv`, and the file lists `il_l1calo.f`, `il_l1calo_chk.f`, `build_full.f`, `build_formal.f` |
 | `include/` | `il_l1calo_regs.h`, the register header for software |
-| `dv/` | unit testbenches (`dv/unit/`), the top-level testbench (`dv/tb/`), the Python reference model (`dv/model/`), proofs (`dv/formal/`), cover points (`dv/coverage/`), the mutant table (`dv/mutants/`), the gate-level replay (`dv/gate/`), the power recorder and replay (`dv/power/`), and the list of known failing tests (`dv/known_failures.txt`) |
+| `dv/` | unit testbenches (`dv/unit/`), the top-level testbench (`dv/tb/`), the Python reference model (`dv/model/`) with its checks and the register map test (`dv/model/tests/`), proofs (`dv/formal/`), cover points (`dv/coverage/`), the mutant table (`dv/mutants/`), the gate-level replay (`dv/gate/`), the power recorder and replay (`dv/power/`), and the list of known failing tests (`dv/known_failures.txt`) |
 | `syn/` | synthesis, timing, power and layout scripts |
 | `doc/` | specification, design review, verification plan, model, unit notes, build flow |
 
@@ -247,27 +247,33 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   within the idle time the generator leaves, which the specification does not
   require, and the testbench fails them if it has not. `throttle` still never
   rises in the two acceptance runs.
-- The specification does not say which records of accepts less than three
-  slots apart are lost. `readout_lost` reaches the lost-record path but
-  accepts each such record intact or lost, and each event whose drop depends
-  on the stream timing present or absent (with seed 1, 21 of 120 such records
-  were lost and 8 of 19 such events dropped).
-- A meet of a register access with a change by the chip is checked at the
-  top level by sweeping the access one cycle at a time across the window of
-  the change (`monitor_meet`, `monitor_meet_spy`, `monitor_meet_inject`,
+- Accepts less than three slots apart are made only in `readout_lost` and
+  `readout_lost_mix`, in the full build, with L 480 and a stream that is always
+  ready. Every record and event is checked exactly there. The testbench decides
+  each drop that depends on the stream timing from the occupancy of the stream
+  it sees (with seed 1, 8 of 19 and 17 of 92 such accepts were dropped), and the
+  model gives the lost records for every copy state those drops can lead to (21
+  and 3 records lost). While every slot carries a crossing, t(s) + 3 is a
+  pipeline write cycle, so the tests cannot tell the copy start from t(s) + 4.
+  No lossy case has a slot without a crossing, or a reset or a restart while
+  copies are pending. No stream-decided drop in those runs would change if every
+  last beat moved by one cycle, so the cycle in which an event stops being held
+  is not tested.
+- A meet of a register access with a change by the chip is checked at the top
+  level by sweeping the access one cycle at a time across the window of the
+  change (`monitor_meet`, `monitor_meet_spy`, `monitor_meet_inject`,
   `monitor_meet_select`, `monitor_meet_irq`, `monitor_meet_irq_mon`,
   `monitor_meet_irq_ctl`, `monitor_meet_irq_ro`), because the specification
   gives each change as a window of cycles and a monitoring access one to seven
   wait states. A read is exact where the order is pinned, and is compared only
   on the bits that both orders agree on elsewhere. Every `IRQ_STATUS` cause is
   swept against a clear of its own bit and of another bit, and a clear of one
-  bit meeting a cause of another is checked exactly. The readout causes are
-  swept against `CZ_IGNORED` rather than against each other. A wrong winner at
-  the meet cycle itself cannot be seen for the same `IRQ_STATUS` bit, for
-  counters or `SELFCHECK_STATUS`, or for `INJECT_CTRL` and `INJECT_SELECT` at
-  t(N). `irq` is checked in every cycle that the model pins down in
-  `monitor_meet_irq_mon`, `monitor_meet_irq_ctl` and `monitor_meet_irq_ro`,
-  and not in `monitor_meet_irq`.
+  bit meeting a cause of another is checked exactly. The two readout causes are
+  swept against each other and against `CZ_IGNORED`. A wrong winner at the meet
+  cycle itself cannot be seen for the same `IRQ_STATUS` bit, for counters or
+  `SELFCHECK_STATUS`, or for `INJECT_CTRL` and `INJECT_SELECT` at t(N). `irq` is
+  checked in every cycle that the model pins down in the four `IRQ_STATUS` meet
+  tests.
 - A counter stopping at 0xFFFFFFFF is proved in the reduced build for the 31
   counters of il_mon (`make formal`, proof `mon`, task `counters`), the four
   control counters of il_ctl (proof `counters`, task `ctl`) and the four
@@ -282,21 +288,18 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   of a read started there, and `RO_OCCUPANCY` and `RO_THROTTLE_COUNT` cannot
   be read in a slot block in the model. `throttle` before the reset is
   checked at phase 0 of each block, not in every cycle.
-- The specification keeps every control and shadow register in the reduced
-  build, reading back as written, but the model stops on an access to a
-  shadow address that the reduced build does not use and leaves `PLANE_CTRL`
-  reads unchecked there, so those reads are not checked.
-- A restart written so that it completes at phase 0, and a crossing-zero in
-  the cycle in which the slot stops, have their effect given in the
-  specification, but the model refuses both and the proofs on il_l1calo
-  assume them away. Only `tb_ctl` drives the second.
+- The model and its generators refuse a resync, accept or test pulse in the
+  cycle in which a drained slot stops, because the Restart section of the
+  specification gives the effect of a crossing-zero there only.
 - The soak tests (`soak`, `soak_short`) assume that the readout stream with
   random ready keeps every event. Their generator checks only that the
-  derandomizer would still hold every event with a sink taking one beat in
-  three cycles. Self-check mode never sees a mismatch there, and the readout
-  counters are read only while the slot is stopped.
-- After a restart, the testbench does not check that the object links stay
-  idle during the blocking register accesses made while the slot is stopped.
+  derandomizer would still hold every event with a sink taking one beat in three
+  cycles. Their self-check mismatch is made by forcing the region flags of plane
+  2 inside the chip, because in self-check mode every plane has the same
+  threshold and is enabled, so no setting or injection makes the planes differ
+  at the ports. While the slot runs, the readout event counters are read only on
+  both sides of every fourth accept, and `RO_OCCUPANCY` and `RO_THROTTLE_COUNT`
+  are not read, because with random ready the model does not pin them down.
 - Gap-free sending inside a readout event rests on a 12-beat output queue
   margin in il_ro_buf_zs, not on construction. The specification does not
   require it.
