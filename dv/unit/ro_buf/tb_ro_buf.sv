@@ -25,6 +25,10 @@ module tb_ro_buf
   localparam logic [LATENCY_W-1:0] LATENCY_RESET = 9'd100;
   localparam logic [WINDOW_W-1:0] WINDOW_RESET = 2'd1;
 
+  // copy schedule of the specification in unit cycles, one after the port cycle
+  localparam int PIPE_WRITE_AFTER = (ROWS == FULL_ROWS ? 27 : 22) - 1;
+  localparam int COPY_AFTER = 3 - 1;
+
   // counter and interrupt indices of the model
   localparam int ACCEPTS = 0;
   localparam int DROPS = 1;
@@ -213,7 +217,6 @@ module tb_ro_buf
     int first_slot;
     int records;
     int size;
-    bit lost_ok;
   endclass
 
   // model state
@@ -226,9 +229,8 @@ module tb_ro_buf
   logic [31:0] watermark = WATERMARK_RESET;
   int event_number = 0;
   bit drop_pending = 1'b0;
-  bit lost_tolerated = 1'b0;
-  int last_accept_slot = -100;
-  expected_event last_event;
+  bit pipe_write[int];
+  int copy_last_read = -1;
   int count_lo[4][$];
   int count_hi[4][$];
   bit count_sure[4][$];
@@ -277,8 +279,8 @@ module tb_ro_buf
     watermark = WATERMARK_RESET;
     event_number = 0;
     drop_pending = 1'b0;
-    last_accept_slot = -100;
-    last_event = null;
+    pipe_write.delete();
+    copy_last_read = -1;
     for (int i = 0; i < 4; i++) begin
       count_lo[i].delete();
       count_hi[i].delete();
@@ -314,15 +316,6 @@ module tb_ro_buf
     e.first_slot = k - latency;
     e.records = error ? 0 : window;
     e.size = error ? 1 : window;
-    e.lost_ok = lost_tolerated;
-
-    // rows may be overwritten before the copy only when accepts are closer than three slots
-    if (k - last_accept_slot < 3) begin
-      e.lost_ok = 1'b1;
-      if (last_event != null) last_event.lost_ok = 1'b1;
-    end
-    last_accept_slot = k;
-    last_event = e;
     event_number = (event_number + 1) % (1 << EVENT_NUMBER_W);
     model_accepts++;
     count_add(ACCEPTS, c, c + 3, 1'b1);
@@ -361,6 +354,23 @@ module tb_ro_buf
     return length;
   endfunction
 
+  // Rows of kept windows are read in accept order, one in each cycle without a
+  // pipeline write. A slot is lost when its last row is read after a later
+  // slot of the same pipeline address has written its crossing.
+  function automatic bit copy_lost(input int x, input int accept_cycle);
+    int read_cycle = 0;
+    for (int row = 0; row < PIPE_ROWS; row++) begin
+      read_cycle = copy_last_read + 1;
+      if (read_cycle < accept_cycle + COPY_AFTER) read_cycle = accept_cycle + COPY_AFTER;
+      while (pipe_write.exists(read_cycle)) read_cycle++;
+      copy_last_read = read_cycle;
+    end
+    for (int later = x + int'(PIPE_DEPTH); later < next_slot && later < MAX_SLOTS; later += PIPE_DEPTH) begin
+      if (slot_carried[later] && slot_cycle[later] + PIPE_WRITE_AFTER + PIPE_ROWS - 1 < read_cycle) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // compare one finished event with its prediction
   logic [63:0] event_beats[$];
 
@@ -371,6 +381,8 @@ module tb_ro_buf
     int position = 1;
     string where = $sformatf("event %0d (accept slot %0d, cycle %0d)", e.number, e.slot_number,
                              e.accept_cycle);
+    bit lost[3];
+    for (int r = 0; r < e.records; r++) lost[r] = copy_lost(e.first_slot + r, e.accept_cycle);
     // the header of a W = 0 window may show 0 or 1
     if (e.window_field == 0 && seen[53:52] == 2'd1) begin
       seen[53:52] = 2'd0;
@@ -386,10 +398,9 @@ module tb_ro_buf
     if (e.error) events_error++;
     for (int r = 0; r < e.records; r++) begin
       int x = e.first_slot + r;
-      bit lost = e.lost_ok && position < event_beats.size() && event_beats[position][53];
       want.delete();
-      record_beats(x, r, lost, want);
-      if (lost) lost_records++;
+      record_beats(x, r, lost[r], want);
+      if (lost[r]) lost_records++;
       for (int b = 0; b < want.size(); b++) begin
         if (position >= event_beats.size()) begin
           fail("stream", $sformatf("%s ends at beat %0d, record %0d beat %0d expected %016h", where,
@@ -779,6 +790,7 @@ module tb_ro_buf
         bcid_next++;
         if (slot_carried[k]) begin
           make_crossing(k);
+          for (int row = 0; row < int'(PIPE_ROWS); row++) pipe_write[c+PIPE_WRITE_AFTER+row] = 1'b1;
           for (int g = 0; g < int'(GROUPS); g++) column_plan.push_back('{c + 19 + g, k, g});
         end else begin
           for (int link = 0; link < int'(LINKS); link++) slot_status[k][link] = LINK_DOWN;

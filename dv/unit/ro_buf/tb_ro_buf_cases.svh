@@ -406,7 +406,6 @@ task automatic case_fast_accepts();
   nonzero_percent = 30;
   ready_mode = READY_ALWAYS;
   set_readout(SMALL ? 4 : AGE_LIMIT - 2, WIDE_WINDOW);
-  lost_tolerated = 1'b1;
   for (int round = 0; round < 3; round++) begin
     foreach (gaps[i]) begin
       accepts(1, 1);
@@ -414,9 +413,32 @@ task automatic case_fast_accepts();
     end
     step(6 * PHASES);
   end
-  lost_tolerated = 1'b0;
   wait_idle();
   $display("case %s: %0d lost records", case_name, lost_records - lost_before);
+  read_all();
+  end_case();
+endtask
+
+// Accepts every slot outgrow the free cycles, so windows at the oldest latency
+// lose rows. Empty crossings keep the stream ahead of the copy, so the
+// derandomizer does not fill first. The reduced build, with W = 1, loses none.
+task automatic case_lost_rows();
+  int lost_before = lost_records;
+  begin_case("copy overtaken by pipeline writes");
+  nonzero_percent = 0;
+  ready_mode = READY_ALWAYS;
+  set_readout(AGE_LIMIT, WIDE_WINDOW);
+  wait_slot(slot_now + AGE_LIMIT);
+  accepts(48, 1);
+  step(10 * PHASES);
+  set_readout(SMALL ? 4 : AGE_LIMIT - 4, WIDE_WINDOW);
+  for (int round = 0; round < 12; round++) begin
+    accepts(3, 1);
+    wait_slot(slot_now + 1);
+  end
+  wait_idle();
+  $display("case %s: %0d lost records", case_name, lost_records - lost_before);
+  if (!SMALL) check(lost_records > lost_before, "no record was lost");
   read_all();
   end_case();
 endtask
@@ -584,6 +606,7 @@ initial begin
   case_window_limits();
   case_restart_drain();
   case_fast_accepts();
+  case_lost_rows();
   case_register_meet();
   case_reset();
 
