@@ -81,6 +81,16 @@ the stored one, so at the slot start the settings of the accept's sample cycle
 are used. A window is in error when L is above U, when L − W + 1 is below 4, or
 when one of its slots did not carry a crossing.
 
+The U flags (480 in the full build) form a shift register of single
+flip-flops with a synchronous reset. A generation count or a reset counter
+would save only the reset gate of each flip-flop and would add a compare to
+every lookup, so the flags keep their reset. The check registers have no reset. They reload in every reset cycle, in
+which the flags still hold their old values, so the check result of a reset
+cycle is an error for both banks. An accept seen in the first cycle after a
+one-cycle reset is therefore a window error, with L and W of the reset cycle's
+settings, and never copies rows written before the reset. ``il_ctl`` samples
+no accept in the reset cycle, so this case arises in the unit alone.
+
 At an accept the event takes the next event number and needs one crossing of
 space for a window error, W otherwise. It is dropped when the occupancy plus
 that need is above ``4 * DERAND_EVENTS``. A kept event enters the event queue

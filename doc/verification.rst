@@ -1593,8 +1593,10 @@ lost and has nonzero towers (``event_with_records``,
    * - slots of nine cycles, the first starting in the cycle after reset, and
        the slot index one higher at every slot start
      - slot timing of the specification
-   * - accepts only at a slot start, and not in the first one
-     - ``il_ctl`` samples the fast commands in a register that reset clears
+   * - accepts only at a slot start, the first one included
+     - slot timing of the specification. ``il_ctl`` never accepts in the
+       first cycle after reset, but the unit must read such an accept as a
+       window before the start
    * - every slot that carries a crossing is released on ``column`` in its
        second and third cycle (groups 0 and 1) with the slot's tag and one set
        of statuses, and ``column`` is idle otherwise
@@ -1614,13 +1616,12 @@ the record is lost whenever the accept's own slot carries a crossing. The
 cover trace reaches its record through an accept in a slot without one. No
 cover shows a lost record.
 
-Without the rule on the first slot, an accept in the first cycle after a
-one-cycle reset reads its window check from the carried flags of before the
-reset. The check registers reload in the reset cycle, while the flags are
-cleared only at its end, so the event is sent with records of whatever the
-pipeline holds. ``il_ctl`` never accepts in that cycle and the chip is not
-affected, but the free ``bmc`` and ``small`` tasks allow it. They end before
-its records are sent.
+The harness has a single reset of one cycle from a free start state, so the
+carried flags hold any value in the reset cycle and the pipeline holds rows
+that were never released. An accept in the first slot start, in the first
+cycle after the reset, must be a window error. With a window check that took
+the old flags in the reset cycle, ``contents`` fails ``record_after_release``
+at step 29 on a record of such a row.
 
 Register counters
 ~~~~~~~~~~~~~~~~~

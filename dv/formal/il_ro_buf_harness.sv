@@ -90,7 +90,7 @@ module il_ro_buf_harness
         assume (bank[epoch].readout_window <= WINDOW_W'(1));
       end
 
-      // slot timing, and il_ctl samples fast commands one cycle after reset
+      // slot timing, with an accept allowed from the first slot start
       assume (!rst || !slot_start);
       if (!rst && !started) begin
         assume (slot_start);
@@ -98,7 +98,7 @@ module il_ro_buf_harness
       if (started) begin
         assume (slot_start == (since == 4'd8));
       end
-      assume (!accept || (slot_start && started));
+      assume (!accept || slot_start);
       if (started && slot_start) begin
         assume (tag.slot == slot_tag.slot + 1'b1);
       end

@@ -85,14 +85,17 @@ module il_ro_buf_accept
           bad = 1'b1;
         end
       end
-      pre_error_next[epoch]   = bad;
+      pre_error_next[epoch]   = bad || rst;
       pre_window_next[epoch]  = width;
       pre_latency_next[epoch] = latency;
     end
   end
 
   // The checks are reloaded only when one of them changes, so that they can
-  // be clock gated. Every reset cycle reloads them, as they have no reset.
+  // be clock gated. Every reset cycle reloads them, as they have no reset, and
+  // sets the error: the flags are cleared only at the end of the reset cycle,
+  // and an accept in the first cycle after a one-cycle reset must not read a
+  // window from before it.
   assign pre_load = rst || pre_error_next != pre_error || pre_window_next != pre_window
       || pre_latency_next != pre_latency;
 

@@ -585,6 +585,49 @@ task automatic case_reset();
   end_case();
 endtask
 
+// A one-cycle reset leaves the pipeline rows and the window check of the last
+// slots before it, so the accept in the first cycle after it must still read
+// as a window before the start.
+task automatic case_short_reset();
+  int end_cycle;
+  int start;
+  int lost_before = lost_records;
+  begin_case("accept in the first cycle after a one-cycle reset");
+  nonzero_percent = 30;
+  set_readout(NEAR_LATENCY, WIDE_WINDOW);
+  ready_mode = READY_RANDOM;
+  ready_percent = 40;
+  wait_slot(slot_now + AGE_LIMIT + 4);
+  accepts(4, 2);
+  start = cycle;
+  while (!(in_event && expected.size() >= 2) && cycle - start < WAIT_LIMIT) step();
+  check(in_event, "no event in progress before the reset");
+
+  // Both banks hold the window through the reset cycle, and the settings
+  // return to their reset values one cycle later, as from the control unit.
+  for (int b = 0; b < 2; b++) begin
+    cfg.bank[b].readout_latency = LATENCY_W'(NEAR_LATENCY);
+    cfg.bank[b].readout_window = WINDOW_W'(WIDE_WINDOW);
+  end
+  epoch_knob = 1'b0;
+  last_flip_slot = -100;
+  reset_left = 1;
+  end_cycle = cycle + 1 + 1;
+  start_after_reset = 1'b1;
+  accept_after_reset = 1'b1;
+  while (cycle < end_cycle) step();
+  cfg_reset();
+  check(slot_cycle[0] == end_cycle, "accept not presented in the first cycle after reset");
+  check(expected.size() == 1 && expected[0].error, "the accept after reset is not a window error");
+  set_readout(NEAR_LATENCY, WIDE_WINDOW);
+  wait_slot(NEAR_LATENCY + 1);
+  accepts(6, 2);
+  wait_idle();
+  check(lost_records == lost_before, "records lost after the reset");
+  read_all();
+  end_case();
+endtask
+
 initial begin
   string layout;
   if ($value$plusargs("layout=%s", layout) && layout == "derived") begin
@@ -609,6 +652,7 @@ initial begin
   case_lost_rows();
   case_register_meet();
   case_reset();
+  case_short_reset();
 
   $display("accepts %0d, drops %0d, window errors %0d, events checked %0d (%0d flagged, %0d in error)",
            model_accepts, model_drops, model_window_errors, events_checked, events_flagged, events_error);
