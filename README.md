@@ -228,10 +228,6 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   took 9, 6 and 7 minutes on the shared machine, above the five-minute aim.
   The proof replaces the RAM clock gate with an ungated stand-in, as the
   alignment, latency, counter and il_mon proofs do.
-- In il_ro_buf alone, an accept in the first cycle after a one-cycle reset
-  reads its window check from flags carried from before the reset and can
-  send records of stale pipeline rows (seen in a trace of the free `ro_order`
-  harness). il_ctl never accepts in that cycle, so the chip does not show it.
 - The other proofs are mostly bounded (depths in `doc/verification.rst`), and
   the CRC is left out of the alignment proof. The il_mon proofs (`mon`) are
   unbounded, but the `counters`, `hot` and `unit` tasks prove by k-induction
