@@ -6,7 +6,10 @@ export VERILOG_FILES = $(IL_SOURCES)
 export VERILOG_TOP_PARAMS = $(IL_TOP_PARAMS)
 export SDC_FILE = $(IL_SYN_DIR)/constraints.sdc
 
-# synthesis
+# netlist of make synth, or synthesis by the flow for a unit at another size
+ifneq ($(strip $(IL_NETLIST)),)
+export SYNTH_NETLIST_FILES = $(IL_NETLIST)
+endif
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_SLANG_ARGS = $(IL_SLANG_ARGS)

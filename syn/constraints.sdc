@@ -10,6 +10,9 @@ set outputs [all_outputs]
 # The 100 ps minimums are the fastest external launch and the hold time of the
 # receiving device. pready is the one output decoded
 # straight from inputs (psel, penable), so it has 580 ps inside the chip.
+# A unit laid out alone gets the same budget on every one of its ports, which
+# is stricter than in the chip, where most unit ports meet registers of the
+# neighbouring unit.
 set_input_delay -clock clk -max 1100 $inputs
 set_input_delay -clock clk -min 100 $inputs
 set_output_delay -clock clk -max 1100 $outputs

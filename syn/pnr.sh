@@ -26,18 +26,39 @@ case "$stage" in
   *) fail "PNR_STAGE must be finish, synth or canonicalize, not $stage" ;;
 esac
 
-for tool in make openroad yosys python3 timeout rsync; do
+for tool in make openroad yosys python3 timeout rsync sha256sum /usr/bin/time; do
   command -v "$tool" >/dev/null 2>&1 || fail "$tool not found"
 done
 [ -f "$flow_home/Makefile" ] || fail "OpenROAD flow not found (FLOW_HOME=$flow_home)"
 
-# design, parameters and sources
+# reduced build parameters for a unit, from rtl/build_formal.f
+formal_params() {
+  local name value wanted=" $* "
+  while read -r name value; do
+    [[ "$wanted" == *" $name "* ]] && echo -n "$name=$value "
+  done < <(sed -n 's/^ *-G *\([A-Z_]*\)=\([0-9]*\).*/\1 \2/p' rtl/build_formal.f)
+  return 0
+}
+
+# Units above 40,000 cells are laid out smaller. il_ro_buf keeps the full
+# pipeline depth, so that its pipeline and derandomizer arrays stay above
+# 4,096 bits and are placed as SRAM macros.
+case "$block" in
+  il_lnk_rx) size=$(formal_params ROWS COLS) ;;
+  il_twr_cal) size=$(formal_params ROWS COLS HALO) ;;
+  il_mon) size=$(formal_params ROWS COLS HALO PLANES) ;;
+  il_ro_buf) size="$(formal_params ROWS COLS HALO DERAND_EVENTS)PIPE_DEPTH=512" ;;
+  *) size="" ;;
+esac
+size=${PNR_PARAMS-$size}
+size=$(echo $size)
+
+# design and sources
 listed=$(python3 scripts/filelist.py --list rtl/il_l1calo.f) || fail "rtl/il_l1calo.f is incomplete"
 sources=$listed
 if [ "$block" = reduced ]; then
   top=il_l1calo
-  top_params=$(sed -n 's/^ *-G *\([A-Z_]*\)=\([0-9]*\).*/\1 \2/p' rtl/build_formal.f | tr '\n' ' ')
-  [ -n "$top_params" ] || fail "no parameter overrides found in rtl/build_formal.f"
+  [ -z "$size" ] || fail "PNR_PARAMS applies to a unit, the reduced build takes rtl/build_formal.f"
   slang_args=""
 else
   unit_list=rtl/${block#il_}/files.f
@@ -47,12 +68,38 @@ else
     grep -qxF "$file" <<<"$listed" || sources+=$'\n'$file
   done
   top=$block
-  top_params=""
   slang_args="--allow-toplevel-iface-ports"
 fi
+top_params=""
+for param in $size; do
+  [[ "$param" =~ ^[A-Z_]+=[0-9]+$ ]] || fail "PNR_PARAMS takes NAME=VALUE words, not $param"
+  top_params+="${param%=*} ${param#*=} "
+done
 
-# The flow runs on a copy of the sources and of syn/, so that edits made
-# while it runs do not reach a later stage.
+# The layout starts from the netlist of make synth, with its clock gates and
+# macros, so that it holds the logic that make power measures. make synth has
+# no parameter overrides for a unit, so a unit at another size is synthesized
+# by the flow itself.
+netlist=""
+if [ -z "$size" ] && [ "$stage" = finish ]; then
+  syn_out=build/syn/$block
+  current() {
+    [ -s "$syn_out/netlist.v" ] && [ -s "$syn_out/sources.sha256" ] &&
+      sha256sum --quiet --status -c "$syn_out/sources.sha256"
+  }
+  if current; then
+    echo "pnr: using the netlist of the last make synth BLOCK=$block, its sources are unchanged"
+  else
+    echo "pnr: the netlist of $block is missing or its sources changed, running make synth BLOCK=$block"
+    # a timing failure before placement still leaves a netlist to lay out
+    bash syn/synth.sh "$block" || echo "pnr: make synth failed, see $syn_out/results.txt"
+    current || fail "make synth wrote no current netlist in $syn_out"
+  fi
+  netlist=$syn_out/netlist.v
+fi
+
+# The flow runs on a copy of the sources, the netlist and syn/, so that edits
+# made while it runs do not reach a later stage.
 work=${PNR_WORK:-build/pnr/$block}
 [[ "$work" == build/* && "$work" != *..* ]] || fail "PNR_WORK must be a folder under build/, not $work"
 work=$PWD/$work
@@ -67,15 +114,23 @@ source_paths=""
 for file in $sources; do
   source_paths+="$work/src/$file "
 done
+if [ -n "$netlist" ]; then
+  cp "$netlist" "$work/netlist.v"
+  netlist=$work/netlist.v
+fi
+git rev-parse HEAD >"$work/commit.txt" 2>/dev/null || echo unknown >"$work/commit.txt"
+git status --porcelain --untracked-files=no -- rtl syn >"$work/changes.txt" 2>/dev/null || true
 
 flow=(make -f "$flow_home/Makefile" "DESIGN_CONFIG=$work/syn/config.mk" "WORK_HOME=$work"
   "NUM_CORES=$cores" "IL_TOP=$top" "IL_BLOCK=$block" "IL_SOURCES=$source_paths"
-  "IL_TOP_PARAMS=$top_params" "IL_SLANG_ARGS=$slang_args" "IL_SYN_DIR=$work/syn")
+  "IL_TOP_PARAMS=$top_params" "IL_SLANG_ARGS=$slang_args" "IL_SYN_DIR=$work/syn"
+  "IL_NETLIST=$netlist")
 
-echo "pnr: $block (top $top ${top_params:+with $top_params}), $cores cores, log in $work/flow.log"
+echo "pnr: $block (top $top, ${size:-default parameters}, ${netlist:+netlist of make synth}${netlist:-synthesized by the flow}), $cores cores, log in $work/flow.log"
 start=$(date +%s)
 status=0
-(cd "$work" && timeout "$flow_timeout" "${flow[@]}" "$target") >"$work/flow.log" 2>&1 || status=$?
+(cd "$work" && timeout "$flow_timeout" /usr/bin/time -v -o "$work/time.txt" "${flow[@]}" "$target") \
+  >"$work/flow.log" 2>&1 || status=$?
 elapsed=$(($(date +%s) - start))
 if [ "$status" -ne 0 ]; then
   tail -n 30 "$work/flow.log"
@@ -95,4 +150,5 @@ fi
 
 (cd "$work" && "${flow[@]}" run RUN_SCRIPT="$work/syn/pnr_check.tcl") >"$work/check.log" 2>&1 ||
   fail "layout check did not run, see $work/check.log"
-python3 "$work/syn/pnr_report.py" --work "$work" --block "$block" --time "$elapsed"
+python3 "$work/syn/pnr_report.py" --work "$work" --block "$block" --size "${size:-full}" \
+  ${netlist:+--netlist "$netlist"}

@@ -63,6 +63,7 @@ puts $result "unrouted $unrouted"
 set cells 0
 set area 0.0
 set macros 0
+set gates 0
 set units [$block getDbUnitsPerMicron]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -74,11 +75,15 @@ foreach inst [$block getInsts] {
   if {[$master isBlock]} {
     incr macros
   }
+  if {[string match ICG* $name]} {
+    incr gates
+  }
   set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($units * $units)}]
 }
 set die [$block getDieArea]
 puts $result "cells $cells"
 puts $result "macros $macros"
+puts $result "gates $gates"
 puts $result [format "area %.1f" $area]
 puts $result [format "die %.2f %.2f" [expr {double([$die dx]) / $units}] [expr {double([$die dy]) / $units}]]
 set core [$block getCoreArea]

@@ -26,7 +26,7 @@ def read_check(path):
             check["corners"][words[1]] = [float(value) for value in words[2:]]
         elif len(words) == 6 and words[0] == "path" and words[2] in ("setup", "hold"):
             check["paths"][(words[1], words[2])] = (float(words[3]), words[4], words[5])
-        elif len(words) == 2 and words[0] in ("nets", "unrouted", "cells", "macros"):
+        elif len(words) == 2 and words[0] in ("nets", "unrouted", "cells", "macros", "gates"):
             check[words[0]] = int(words[1])
         elif len(words) == 2 and words[0] == "area":
             check["area"] = float(words[1])
@@ -36,7 +36,7 @@ def read_check(path):
             raise ValueError(f"check.txt: cannot parse '{line}'")
     if not ended:
         raise ValueError("check.txt ends early (no end line)")
-    for key in ("nets", "unrouted", "cells", "macros", "area", "die", "core"):
+    for key in ("nets", "unrouted", "cells", "macros", "gates", "area", "die", "core"):
         if key not in check:
             raise ValueError(f"check.txt has no {key} line")
     if min(check["core"]) <= 0:
@@ -67,6 +67,8 @@ def read_steps(path):
     for log in sorted(path.glob("[0-9]*.log")):
         matches = [STEP_LINE.search(line) for line in log.read_text(errors="replace").splitlines()
                    if line.startswith("Elapsed time:")]
+        if not matches and log.stem.startswith("1_"):
+            continue
         if len(matches) != 1 or matches[0] is None:
             raise ValueError(f"{log} has no single parsable elapsed time line")
         hours, minutes, seconds, peak = matches[0].groups()
@@ -77,40 +79,73 @@ def read_steps(path):
     return steps
 
 
+def read_time(path):
+    """Wall time in seconds and peak resident memory in MB from /usr/bin/time -v."""
+    if not path.is_file():
+        raise ValueError(f"{path} is missing")
+    wall = peak = None
+    for line in path.read_text().splitlines():
+        key, _, value = line.strip().rpartition(": ")
+        if key.startswith("Elapsed (wall clock) time"):
+            parts = [float(part) for part in value.split(":")]
+            wall = sum(part * 60 ** power for power, part in enumerate(reversed(parts)))
+        elif key == "Maximum resident set size (kbytes)":
+            peak = int(value) / 1024
+    if wall is None or peak is None:
+        raise ValueError(f"{path} gives no wall time or no maximum resident set size")
+    return wall, peak
+
+
 def count_drc(path):
     if not path.is_file():
         raise ValueError(f"{path} is missing")
     return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type"))
 
 
+def same_netlist(netlist, results):
+    """The flow must take the netlist as it is, without synthesizing it again."""
+    flow_netlist = results / "1_2_yosys.v"
+    for path in (netlist, flow_netlist):
+        if not path.is_file():
+            raise ValueError(f"{path} is missing")
+    return netlist.read_bytes() == flow_netlist.read_bytes()
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--work", required=True, type=Path)
     parser.add_argument("--block", required=True)
-    parser.add_argument("--time", required=True, type=int)
+    parser.add_argument("--size", required=True)
+    parser.add_argument("--netlist", type=Path)
     args = parser.parse_args()
 
+    base = Path("asap7") / args.block / "base"
     try:
         check = read_check(args.work / "check.txt")
-        drc = count_drc(args.work / "reports" / "asap7" / args.block / "base" / "5_route_drc.rpt")
-        steps = read_steps(args.work / "logs" / "asap7" / args.block / "base")
+        drc = count_drc(args.work / "reports" / base / "5_route_drc.rpt")
+        steps = read_steps(args.work / "logs" / base)
+        wall, peak = read_time(args.work / "time.txt")
+        taken = args.netlist is None or same_netlist(args.netlist, args.work / "results" / base)
     except (OSError, ValueError) as error:
         print(f"pnr: error: {error}", file=sys.stderr)
         return 1
 
     failures = []
+    if not taken:
+        failures.append("the flow changed the netlist of make synth (1_2_yosys.v differs)")
     clocks = ", ".join(f"{name} {period:.0f} ps" for name, period in check["clocks"].items())
     if check["clocks"] != {"clk": PERIOD}:
         failures.append(f"clocks are {clocks}, not clk at {PERIOD:.0f} ps")
-    core_area = check["core"][0] * check["core"][1]
-    peak_step = max(steps, key=lambda step: steps[step][1])
-    lines = [f"layout of {args.block}, clock {clocks}, {args.time} s",
-             f"cells {check['cells']} (macros {check['macros']}), cell area {check['area']:.1f} um2, "
-             f"die {check['die'][0]:.1f} x {check['die'][1]:.1f} um, "
-             f"utilization {100 * check['area'] / core_area:.1f}% of the core",
-             f"nets {check['nets']}, unrouted {check['unrouted']}, router DRC violations {drc}",
-             f"flow steps {sum(time for time, _ in steps.values()):.0f} s, detailed routing "
-             f"{steps['5_2_route'][0]:.0f} s, peak memory {steps[peak_step][1]:.0f} MB ({peak_step})",
+    utilization = 100 * check["area"] / (check["core"][0] * check["core"][1])
+    source = "netlist of make synth" if args.netlist else "synthesized by the flow"
+    routed = check["nets"] - check["unrouted"]
+    lines = [f"layout of {args.block}, size {args.size}, {source}, clock {clocks}",
+             f"cells {check['cells']} (clock gates {check['gates']}, macros {check['macros']}), "
+             f"cell area {check['area']:.1f} um2, die {check['die'][0]:.1f} x {check['die'][1]:.1f} um, "
+             f"utilization {utilization:.1f}% of the core",
+             f"nets routed {routed} of {check['nets']}, router DRC violations {drc}",
+             f"run time {wall:.0f} s (detailed routing {steps['5_2_route'][0]:.0f} s), "
+             f"peak memory {peak / 1024:.1f} GB",
              "",
              "corner  setup_wns_ps  setup_tns_ps  hold_wns_ps  hold_tns_ps"]
     for corner, (setup_ws, setup_tns, hold_ws, hold_tns) in sorted(check["corners"].items(), reverse=True):
@@ -126,6 +161,13 @@ def main():
         failures.append(f"{check['unrouted']} unrouted nets")
     if drc:
         failures.append(f"{drc} router DRC violations")
+
+    corners = check["corners"]
+    lines += ["", "| Unit | Size | Cells | Area (um2) | Utilization | Nets routed | DRC | "
+              "Setup WC / BC (ps) | Hold WC / BC (ps) | Run time | Peak memory |",
+              f"| {args.block} | {args.size} | {check['cells']:,} | {check['area']:,.0f} | {utilization:.1f}% | "
+              f"{routed:,} of {check['nets']:,} | {drc} | {corners['WC'][0]:+.1f} / {corners['BC'][0]:+.1f} | "
+              f"{corners['WC'][2]:+.1f} / {corners['BC'][2]:+.1f} | {wall / 60:.0f} min | {peak / 1024:.1f} GB |"]
     lines += ["", "result: " + ("fail, " + "; ".join(failures) if failures else "pass")]
 
     (args.work / "results.txt").write_text("\n".join(lines) + "\n")
