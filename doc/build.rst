@@ -338,6 +338,68 @@ branch figure of a unit or of the whole design is below 90% or when a cover
 point is not hit. The figures
 and the rules behind them are in ``doc/verification.rst``.
 
+Layout
+------
+
+``make pnr BLOCK=<block>`` places and routes one block with
+OpenROAD-flow-scripts on the ASAP7 platform, with the configuration in
+``syn/config.mk`` and the constraints in ``syn/constraints.sdc`` for every
+block. The whole design is too large for one layout run on this machine, so
+each unit is laid out on its own, and a unit of more than 40,000 cells in
+``make synth`` is laid out at a smaller size.
+
+At its default parameters a block is laid out from the netlist of ``make synth
+BLOCK=<block>``, which the flow takes as it is (``SYNTH_NETLIST_FILES``). The
+layout therefore holds the clock gates, tie cells and SRAM macros that ``make
+power`` measures. ``make pnr`` runs ``make synth`` first when the netlist is
+missing or a file it was made from has changed since (``sources.sha256``).
+``make synth`` takes no parameter overrides for a unit, so a unit at a smaller
+size is synthesized by the flow itself, with the slang front end and the array
+mapping of ``make synth``. Those netlists have no clock gates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Size
+     - Netlist
+   * - il_ctl, il_out_fmt, il_esum, il_jet_find, il_eg_find, il_obj_sort
+     - default parameters (full size)
+     - ``make synth BLOCK=<block>``
+   * - il_lnk_rx
+     - ``ROWS=6 COLS=6``
+     - flow
+   * - il_twr_cal
+     - ``ROWS=6 COLS=6 HALO=2``
+     - flow
+   * - il_mon
+     - ``ROWS=6 COLS=6 HALO=2 PLANES=2``
+     - flow
+   * - il_ro_buf
+     - ``ROWS=6 COLS=6 HALO=1 PIPE_DEPTH=512 DERAND_EVENTS=16``
+     - flow
+   * - reduced (``il_l1calo``)
+     - ``rtl/build_formal.f``
+     - ``make synth BLOCK=reduced``
+
+il_lnk_rx, il_twr_cal and il_mon take the parameters of the reduced build. The
+size of il_ro_buf is chosen so that its pipeline and derandomizer arrays stay
+above 4,096 bits and are placed and routed as SRAM macros, with their halo and
+power grid. At the reduced geometry (``HALO=2``) a pipeline bank would hold 256
+rows of 16 bits, exactly 4,096, and stay in flip-flops. A halo of one tower
+gives 16 core towers and 64-bit rows, and the full pipeline depth and
+derandomizer then give 18 macros. ``PNR_PARAMS`` replaces the size of a unit
+(``PNR_PARAMS="ROWS=12 COLS=12 HALO=4"``, for example), and an empty value
+lays the unit out at its default parameters.
+
+A block passes when every signal net is routed, the router reports no DRC
+violation, and neither setup nor hold slack is negative at the slow (WC) or
+the fast (BC) corner at 2780 ps. Hold is repaired by the flow against both
+corners. Every input and output carries a minimum and a maximum delay, the
+same for every block, so a unit laid out alone is timed as if its ports were
+those of the chip. The flow, the checks and the figures are described in
+``syn/README.rst``.
+
 Continuous integration
 ----------------------
 

@@ -40,14 +40,15 @@ formal_params() {
   return 0
 }
 
-# Units above 40,000 cells are laid out smaller. il_ro_buf keeps the full
-# pipeline depth, so that its pipeline and derandomizer arrays stay above
-# 4,096 bits and are placed as SRAM macros.
+# Units above 40,000 cells are laid out smaller. At the reduced geometry a
+# pipeline bank of il_ro_buf holds 256 x 16 bits, exactly 4,096, and would stay
+# in flip-flops. A halo of one tower gives it 16 core towers and 64-bit rows,
+# so that its pipeline and derandomizer arrays are placed as SRAM macros.
 case "$block" in
   il_lnk_rx) size=$(formal_params ROWS COLS) ;;
   il_twr_cal) size=$(formal_params ROWS COLS HALO) ;;
   il_mon) size=$(formal_params ROWS COLS HALO PLANES) ;;
-  il_ro_buf) size="$(formal_params ROWS COLS HALO DERAND_EVENTS)PIPE_DEPTH=512" ;;
+  il_ro_buf) size="$(formal_params ROWS COLS)HALO=1 PIPE_DEPTH=512 DERAND_EVENTS=16" ;;
   *) size="" ;;
 esac
 size=${PNR_PARAMS-$size}
@@ -126,7 +127,9 @@ flow=(make -f "$flow_home/Makefile" "DESIGN_CONFIG=$work/syn/config.mk" "WORK_HO
   "IL_TOP_PARAMS=$top_params" "IL_SLANG_ARGS=$slang_args" "IL_SYN_DIR=$work/syn"
   "IL_NETLIST=$netlist")
 
-echo "pnr: $block (top $top, ${size:-default parameters}, ${netlist:+netlist of make synth}${netlist:-synthesized by the flow}), $cores cores, log in $work/flow.log"
+origin="synthesized by the flow"
+[ -n "$netlist" ] && origin="netlist of make synth"
+echo "pnr: $block (top $top, ${size:-default parameters}, $origin), $cores cores, log in $work/flow.log"
 start=$(date +%s)
 status=0
 (cd "$work" && timeout "$flow_timeout" /usr/bin/time -v -o "$work/time.txt" "${flow[@]}" "$target") \
