@@ -34,10 +34,13 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# floorplan and placement
-export CORE_UTILIZATION ?= 40
-export CORE_ASPECT_RATIO = 1
+# square die from syn/pnr_size.tcl, given to the flow after its synthesis
+export IL_UTILIZATION = 40
 export CORE_MARGIN = 2
+ifneq ($(strip $(IL_DIE)),)
+export DIE_AREA = 0 0 $(IL_DIE) $(IL_DIE)
+export CORE_AREA = $(CORE_MARGIN) $(CORE_MARGIN) $(IL_CORE) $(IL_CORE)
+endif
 export PLACE_DENSITY ?= 0.60
 
 # routing capacity and overflow, any violation left still fails syn/pnr.sh

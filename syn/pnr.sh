@@ -132,14 +132,27 @@ origin="synthesized by the flow"
 echo "pnr: $block (top $top, ${size:-default parameters}, $origin), $cores cores, log in $work/flow.log"
 start=$(date +%s)
 status=0
-(cd "$work" && timeout "$flow_timeout" /usr/bin/time -v -o "$work/time.txt" "${flow[@]}" "$target") \
-  >"$work/flow.log" 2>&1 || status=$?
-elapsed=$(($(date +%s) - start))
-if [ "$status" -ne 0 ]; then
-  tail -n 30 "$work/flow.log"
-  [ "$status" -eq 124 ] && fail "flow ran past ${flow_timeout} s"
-  fail "flow failed after ${elapsed} s, see $work/flow.log"
+run_flow() {
+  (cd "$work" && timeout "$flow_timeout" /usr/bin/time -a -v -o "$work/time.txt" "${flow[@]}" "$@") \
+    >>"$work/flow.log" 2>&1 || status=$?
+  if [ "$status" -ne 0 ]; then
+    tail -n 30 "$work/flow.log"
+    [ "$status" -eq 124 ] && fail "flow ran past ${flow_timeout} s"
+    fail "flow failed after $(($(date +%s) - start)) s, see $work/flow.log"
+  fi
+}
+
+# the die follows from the cell area and the port count of the synthesized block
+if [ "$target" = finish ]; then
+  run_flow synth
+  run_flow run RUN_SCRIPT="$work/syn/pnr_size.tcl"
+  read -r die core < <(sed -n 's/.* die \([0-9]*\) core \([0-9]*\)$/\1 \2/p' "$work/size.txt" 2>/dev/null) ||
+    fail "no die size in $work/size.txt, see $work/flow.log"
+  echo "pnr: $(cat "$work/size.txt")"
+  flow+=("IL_DIE=$die" "IL_CORE=$core")
 fi
+run_flow "$target"
+elapsed=$(($(date +%s) - start))
 
 # synthesis only, for the array mapping, with no layout check or report
 if [ "$stage" != finish ]; then

@@ -80,20 +80,21 @@ def read_steps(path):
 
 
 def read_time(path):
-    """Wall time in seconds and peak resident memory in MB from /usr/bin/time -v."""
+    """Wall time in seconds and peak resident memory in MB of the flow runs in /usr/bin/time -v."""
     if not path.is_file():
         raise ValueError(f"{path} is missing")
-    wall = peak = None
+    walls = []
+    peaks = []
     for line in path.read_text().splitlines():
         key, _, value = line.strip().rpartition(": ")
         if key.startswith("Elapsed (wall clock) time"):
             parts = [float(part) for part in value.split(":")]
-            wall = sum(part * 60 ** power for power, part in enumerate(reversed(parts)))
+            walls.append(sum(part * 60 ** power for power, part in enumerate(reversed(parts))))
         elif key == "Maximum resident set size (kbytes)":
-            peak = int(value) / 1024
-    if wall is None or peak is None:
-        raise ValueError(f"{path} gives no wall time or no maximum resident set size")
-    return wall, peak
+            peaks.append(int(value) / 1024)
+    if not walls or len(walls) != len(peaks):
+        raise ValueError(f"{path} gives no wall time or no maximum resident set size of a run")
+    return sum(walls), max(peaks)
 
 
 def count_drc(path):
