@@ -49,3 +49,8 @@ export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_ste
                            -verbose -allow_congestion
 
 export NUM_CORES ?= $(shell nproc)
+
+# The flow's timing and power reports after each step took 12 of the 14
+# minutes of the resizer step of il_out_fmt. They are left out, and the checks
+# that decide a run are those of syn/pnr_check.tcl on the routed design.
+export SKIP_REPORT_METRICS = 1
