@@ -13,10 +13,24 @@ set outputs [all_outputs]
 # A unit laid out alone gets the same budget on every one of its ports, which
 # is stricter than in the chip, where most unit ports meet registers of the
 # neighbouring unit.
-set_input_delay -clock clk -max 1100 $inputs
-set_input_delay -clock clk -min 100 $inputs
-set_output_delay -clock clk -max 1100 $outputs
-set_output_delay -clock clk -min -100 $outputs
+set reference {}
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "il_l1calo"} {
+  # The other end of a unit port is a register on the same clock tree, so in
+  # the unit's layout the port delays count from the clock at one of its own
+  # registers (the first by name). Counted from the clock input they would
+  # ask for hold buffers on every input path, about 290 ps of them at WC
+  # behind the 400 ps clock tree of il_out_fmt.
+  set names {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    lappend names [get_full_name $pin]
+  }
+  set reference [list -reference_pin [get_pins [lindex [lsort $names] 0]]]
+}
+
+set_input_delay -clock clk -max 1100 {*}$reference $inputs
+set_input_delay -clock clk -min 100 {*}$reference $inputs
+set_output_delay -clock clk -max 1100 {*}$reference $outputs
+set_output_delay -clock clk -min -100 {*}$reference $outputs
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 $outputs
