@@ -394,8 +394,8 @@ lays the unit out at its default parameters.
 
 A block passes when every signal net is routed, the router reports no DRC
 violation, and neither setup nor hold slack is negative at the slow (WC) or
-the fast (BC) corner at 2780 ps. Hold is repaired by the flow against both
-corners. Every input and output carries a minimum and a maximum delay, the
+the fast (BC) corner at 2780 ps. The flow repairs hold after the clock tree
+and again after global routing, with both corners loaded. Every input and output carries a minimum and a maximum delay, the
 same for every block, so a unit laid out alone is timed as if its ports were
 those of the chip. In a unit's layout the delays count from the clock at one
 of the unit's registers, since the other end of a unit port is a register on
