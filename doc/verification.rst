@@ -1036,9 +1036,9 @@ are given under `Formal proofs`_.
      - ``il_mon_prop``, ``il_mon_counter_prop``, ``il_mon_selfcheck_prop``,
        ``il_mon_hot_prop``, ``il_ctl_irq_prop``
      - ``mon.sby``
-   * - register counters
+   * - register counters, and each control counter raised exactly by its cause
      - ctl, ro_buf
-     - ``il_reg_counter_prop``
+     - ``il_reg_counter_prop``, ``il_ctl_counter_prop``
      - ``counters.sby``
 
 Running
@@ -1171,6 +1171,9 @@ register that holds its unconstrained initial value.
    * - ``il_reg_counter_prop.sv``
      - counter checkers, one bound per counter register into ``il_ctl`` and
        into ``il_ro_buf_regs``
+   * - ``il_ctl_counter_prop.sv``
+     - causes of the control counters at the ports of ``il_ctl``, each feeding
+       an ``il_reg_counter_prop``
    * - ``il_*_prop_bind.sv``
      - ``bind`` statements for simulation
    * - ``props.f``
@@ -1426,17 +1429,22 @@ with yices where the table names it.
        ``irq_enable_read``, ``irq_write_accepted``
    * - every control counter holds without a step, steps by one, stops at
        0xFFFFFFFF and never wraps, a write clears it and a step in the cycle
-       of the write leaves 1, a read returns the count and leaves it
+       of the write leaves 1, a read returns the count and leaves it, and
+       the step is exactly its cause at the ports: an ignored crossing-zero,
+       a deferred resync, a commit and a refused shadow write
      - ctl
      - ``il_ctl_harness`` (``counters`` ``ctl``)
      - smtbmc yices, k-induction
      - unbounded (induction length 8)
      - pass
-     - 4 s
+     - 37 s
      - ``il_reg_counter_prop``, in ``CZ_IGNORED_COUNT``, ``DEFER_COUNT``,
        ``COMMIT_COUNT`` and ``REFUSED_COUNT``: ``count_held``,
        ``count_steps``, ``count_stops_at_max``, ``count_never_wraps``,
-       ``clear_keeps_step``, ``count_read``, ``clear_accepted``
+       ``clear_keeps_step``, ``count_read``, ``clear_accepted``, once with
+       the unit's event net and once with the cause of ``il_ctl_counter_prop``
+       as the step; for the induction ``slot_state_matches``,
+       ``drain_state_matches``, ``commit_state_matches``, ``steps_match``
    * - the same for every readout counter, at the unit bus
      - ro_buf
      - ``il_ro_buf_harness`` (``counters`` ``ro_buf``)
@@ -1637,9 +1645,29 @@ read never changes the count. Both harnesses leave every input free, so an
 induction state may hold any count, 0xFFFFFFFF included. The readout harness
 resets only in the first cycle.
 
-The proofs do not check that an event net is raised by its cause, only how
-each counter follows it. In simulation the checkers are bound into every
-top-level test, where no counter comes near 0xFFFFFFFF.
+``il_ctl_counter_prop`` gives the cause of every control counter from the
+ports of ``il_ctl`` alone. Its reference follows the Slot timing, Restart and
+Configuration commit sections of the specification from ``rst``,
+``fast_cmd`` and the APB writes that complete, and each counter is checked a
+second time with that cause as its step. So every step has its cause, and
+every cause steps the counter unless it holds 0xFFFFFFFF. A crossing-zero
+ignored in port cycle c, a deferred resync sampled at t(k) and a commit
+decided in cycle c count in the cycle after, because ``il_ctl`` samples the
+fast commands in a register. A refused shadow write counts in the cycle its
+access completes. The reference treats a crossing-zero in the cycle in which
+a drained slot stops as ignored and counted, so that input of the
+Environment table is in this proof, and so is a restart write that completes
+in a phase-0 cycle, except at t(0). There ``il_ctl`` ignores the restart, so
+the proof form assumes that no restart write completes at t(0). For the induction the reference
+is compared with the slot, drain, request, deferral and spacing registers of
+the unit (``slot_state_matches``, ``drain_state_matches``,
+``commit_state_matches``, ``steps_match``), so these helpers, unlike the
+counter properties, depend on the unit's encoding.
+
+The readout counters are checked against the unit's event nets only, so the
+proof does not show that ``accepted``, ``dropped``, ``window_error`` and
+``throttle_slot`` are raised by their causes. In simulation the checkers are
+bound into every top-level test, where no counter comes near 0xFFFFFFFF.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
