@@ -1036,9 +1036,10 @@ are given under `Formal proofs`_.
      - ``il_mon_prop``, ``il_mon_counter_prop``, ``il_mon_selfcheck_prop``,
        ``il_mon_hot_prop``, ``il_ctl_irq_prop``
      - ``mon.sby``
-   * - register counters, and each control counter raised exactly by its cause
+   * - register counters, each raised exactly by its cause
      - ctl, ro_buf
-     - ``il_reg_counter_prop``, ``il_ctl_counter_prop``
+     - ``il_reg_counter_prop``, ``il_ctl_counter_prop``,
+       ``il_ro_buf_counter_prop``
      - ``counters.sby``
 
 Running
@@ -1171,9 +1172,9 @@ register that holds its unconstrained initial value.
    * - ``il_reg_counter_prop.sv``
      - counter checkers, one bound per counter register into ``il_ctl`` and
        into ``il_ro_buf_regs``
-   * - ``il_ctl_counter_prop.sv``
-     - causes of the control counters at the ports of ``il_ctl``, each feeding
-       an ``il_reg_counter_prop``
+   * - ``il_ctl_counter_prop.sv``, ``il_ro_buf_counter_prop.sv``
+     - causes of the control and readout counters at the ports of ``il_ctl``
+       and ``il_ro_buf``, each feeding an ``il_reg_counter_prop``
    * - ``il_*_prop_bind.sv``
      - ``bind`` statements for simulation
    * - ``props.f``
@@ -1437,7 +1438,7 @@ with yices where the table names it.
      - smtbmc yices, k-induction
      - unbounded (induction length 8)
      - pass
-     - 37 s
+     - 28 s
      - ``il_reg_counter_prop``, in ``CZ_IGNORED_COUNT``, ``DEFER_COUNT``,
        ``COMMIT_COUNT`` and ``REFUSED_COUNT``: ``count_held``,
        ``count_steps``, ``count_stops_at_max``, ``count_never_wraps``,
@@ -1445,16 +1446,42 @@ with yices where the table names it.
        the unit's event net and once with the cause of ``il_ctl_counter_prop``
        as the step; for the induction ``slot_state_matches``,
        ``drain_state_matches``, ``commit_state_matches``, ``steps_match``
-   * - the same for every readout counter, at the unit bus
+   * - the same for every readout counter, at the unit bus, with the step
+       taken from the unit's event net
      - ro_buf
-     - ``il_ro_buf_harness`` (``counters`` ``ro_buf``)
+     - ``il_ro_buf_harness`` with ``RESETS`` (``counters`` ``ro_buf``)
      - smtbmc yices, k-induction
      - unbounded (induction length 8)
      - pass
-     - 4 s
+     - 20 s
      - ``il_reg_counter_prop``, in ``RO_ACCEPT_COUNT``,
        ``RO_DROP_COUNT``, ``RO_WINDOW_ERROR_COUNT`` and
        ``RO_THROTTLE_COUNT``: as above
+   * - every readout counter steps exactly with its cause at the unit's
+       inputs: an accept, a dropped accept, a kept accept with its window in
+       error, a slot start after a cycle with ``throttle`` high
+     - ro_buf
+     - ``il_ro_buf_harness`` with ``RESETS``, ``DERAND_EVENTS`` = 1
+       (``counters`` ``ro_buf_causes``)
+     - abc bmc3
+     - 16
+     - pass
+     - 69 s
+     - ``il_reg_counter_prop`` in the four readout counters, with the cause
+       of ``il_ro_buf_counter_prop`` as the step: as above;
+       ``il_ro_buf_counter_prop``: ``occupancy_held``,
+       ``window_state_matches``, ``occupancy_matches``, ``words_match``
+   * - a drop, a window error, a throttled slot start and the release of an
+       event, each within the bound of ``ro_buf_causes``
+     - ro_buf
+     - ``il_ro_buf_harness`` with ``RESETS``, ``DERAND_EVENTS`` = 1
+       (``counters`` ``ro_buf_cover``)
+     - smtbmc yices
+     - 16
+     - all four covers reached, at cycles 7, 3, 5 and 8
+     - 32 s
+     - ``drop_caused``, ``window_error_caused``, ``throttle_caused``,
+       ``event_released`` (cover)
 
 Alignment
 ~~~~~~~~~
@@ -1642,8 +1669,8 @@ in the cycle its access completes with ``pready``. A write on the readout
 bus clears in its request cycle, because ``il_ro_buf`` answers every request
 at once. A read completing in cycle c must return the count held in c, and a
 read never changes the count. Both harnesses leave every input free, so an
-induction state may hold any count, 0xFFFFFFFF included. The readout harness
-resets only in the first cycle.
+induction state may hold any count, 0xFFFFFFFF included. The readout tasks
+set ``RESETS``, which frees ``rst`` after the first cycle.
 
 ``il_ctl_counter_prop`` gives the cause of every control counter from the
 ports of ``il_ctl`` alone. Its reference follows the Slot timing, Restart and
@@ -1664,10 +1691,32 @@ the unit (``slot_state_matches``, ``drain_state_matches``,
 ``commit_state_matches``, ``steps_match``), so these helpers, unlike the
 counter properties, depend on the unit's encoding.
 
-The readout counters are checked against the unit's event nets only, so the
-proof does not show that ``accepted``, ``dropped``, ``window_error`` and
-``throttle_slot`` are raised by their causes. In simulation the checkers are
-bound into every top-level test, where no counter comes near 0xFFFFFFFF.
+``il_ro_buf_counter_prop`` gives the causes of the readout counters from the
+inputs of ``il_ro_buf``. ``RO_ACCEPT_COUNT`` follows the accept. An accept
+is in error when a slot of its window is nearer than four or further than U
+slot starts back, or did not carry a crossing, with L and W of the cycle
+before the unit sees the accept. Slots before the first slot start after a
+reset carry no crossing. The reference keeps the occupancy from the kept
+accepts and from the events that leave the stream, each taking the size
+given by its header beat until its last beat, and an accept whose size does
+not fit beside it is dropped. ``RO_THROTTLE_COUNT`` counts a slot start whose
+previous cycle, port phase 0, had ``throttle`` high. The proof form assumes
+no accept in the first cycle after a reset, the case of the known reset
+issue of ``il_ro_buf``, which ``il_ctl`` never produces.
+
+The k-induction of these causes needs helpers that tie the reference to the
+unit's window check, occupancy, event queue, output queue, stage and output
+register (``window_state_matches``, ``occupancy_matches``,
+``occupancy_held``, ``words_match``). With them, ``smtbmc yices`` did not
+decide the induction step within ten minutes at induction lengths 2 and 4,
+and ``abc pdr`` had proved 29 of the 32 assertions after 13 minutes, with the
+three queue helpers still open. The ``ro_buf_causes`` task is therefore
+bounded at 16 cycles with ``DERAND_EVENTS`` = 1, which reaches window errors,
+drops, throttle and the release of events without records (the
+``ro_buf_cover`` task), but not the release of an event with records, near
+cycle 35. In simulation the checkers
+and their helpers are bound into every top-level test, where no counter
+comes near 0xFFFFFFFF.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -1793,6 +1842,15 @@ simulation, where the concurrent assertion fired.
    * - ``il_ro_buf_copy.sv``
      - the copy reads the slot after the window slot
      - ``record_after_release`` fails at cycle 65 (``contents``)
+     - not run
+   * - ``il_ctl_slot.sv``
+     - a crossing-zero at a phase other than 0 is not counted
+     - ``steps_match`` fails at cycle 4 (``ctl``)
+     - not run
+   * - ``il_ro_buf_accept.sv``
+     - a dropped accept with its window in error also counts as a window error
+     - ``clear_keeps_step`` of ``RO_WINDOW_ERROR_COUNT`` with the cause as its
+       step fails at cycle 8 (``ro_buf_causes``), the ``ro_buf`` task passes
      - not run
    * - ``il_ro_buf_zs.sv``
      - a record of 4k + 1 towers has one code beat too few

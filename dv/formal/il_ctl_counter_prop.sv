@@ -67,19 +67,19 @@ module il_ctl_counter_prop
 
   // registers describe the port cycle before
   logic                   running_q;
-  logic [    PHASE_W-1:0] phase_q;
+  logic  [   PHASE_W-1:0] phase_q;
   logic                   draining_q;
-  logic [    DRAIN_W-1:0] drain_q;
+  logic  [   DRAIN_W-1:0] drain_q;
   logic                   restart_q;
   logic                   stop_q;
-  logic [ FAST_CMD_W-1:0] fast_cmd_q;
+  logic  [FAST_CMD_W-1:0] fast_cmd_q;
   logic                   request_q;
   logic                   request_qq;
   logic                   copy_q;
   logic                   deferred_q;
   logic                   deferred_qq;
-  logic [      GAP_W-1:0] gap_q;
-  logic [      GAP_W-1:0] gap_seen_q;
+  logic  [     GAP_W-1:0] gap_q;
+  logic  [     GAP_W-1:0] gap_seen_q;
   logic                   commit_running_q;
 
   // this port cycle
@@ -94,11 +94,11 @@ module il_ctl_counter_prop
   logic                   running;
   logic                   phase_zero;
   logic                   draining;
-  logic [    DRAIN_W-1:0] drain;
+  logic  [   DRAIN_W-1:0] drain;
   logic                   restart;
   logic                   request;
   logic                   pending;
-  logic [      GAP_W-1:0] gap;
+  logic  [     GAP_W-1:0] gap;
   logic                   spaced;
   logic                   resync;
   logic                   commit_running;
@@ -217,61 +217,31 @@ module il_ctl_counter_prop
   end
 
   // each counter follows its cause
-  il_reg_counter_prop #(
-      .ADDRESS(REG_CZ_IGNORED_COUNT)
-  ) u_zero_ignored (
-      .clk      (clk),
-      .rst      (rst),
-      .request  (psel && penable && pready),
-      .write    (pwrite),
-      .address  (paddr),
-      .read_data(prdata),
-      .error    (pslverr),
-      .step     (zero_ignored_step),
-      .count    (zero_ignored_count)
-  );
+  localparam logic [3:0][APB_ADDR_W-1:0] ADDRESSES = {
+    REG_REFUSED_COUNT, REG_COMMIT_COUNT, REG_DEFER_COUNT, REG_CZ_IGNORED_COUNT
+  };
 
-  il_reg_counter_prop #(
-      .ADDRESS(REG_DEFER_COUNT)
-  ) u_defer (
-      .clk      (clk),
-      .rst      (rst),
-      .request  (psel && penable && pready),
-      .write    (pwrite),
-      .address  (paddr),
-      .read_data(prdata),
-      .error    (pslverr),
-      .step     (defer_step),
-      .count    (defer_count)
-  );
+  logic [3:0] steps;
+  logic [3:0][APB_DATA_W-1:0] counts;
 
-  il_reg_counter_prop #(
-      .ADDRESS(REG_COMMIT_COUNT)
-  ) u_commit (
-      .clk      (clk),
-      .rst      (rst),
-      .request  (psel && penable && pready),
-      .write    (pwrite),
-      .address  (paddr),
-      .read_data(prdata),
-      .error    (pslverr),
-      .step     (commit_step),
-      .count    (commit_count)
-  );
+  assign steps  = {refused, commit_step, defer_step, zero_ignored_step};
+  assign counts = {refused_count, commit_count, defer_count, zero_ignored_count};
 
-  il_reg_counter_prop #(
-      .ADDRESS(REG_REFUSED_COUNT)
-  ) u_refused (
-      .clk      (clk),
-      .rst      (rst),
-      .request  (psel && penable && pready),
-      .write    (pwrite),
-      .address  (paddr),
-      .read_data(prdata),
-      .error    (pslverr),
-      .step     (refused),
-      .count    (refused_count)
-  );
+  for (genvar counter = 0; counter < 4; counter++) begin : g_counter
+    il_reg_counter_prop #(
+        .ADDRESS(ADDRESSES[counter])
+    ) u_counter_prop (
+        .clk      (clk),
+        .rst      (rst),
+        .request  (psel && penable && pready),
+        .write    (pwrite),
+        .address  (paddr),
+        .read_data(prdata),
+        .error    (pslverr),
+        .step     (steps[counter]),
+        .count    (counts[counter])
+    );
+  end
 
   // induction helpers, the reference against the unit's registers
   slot_state_matches :

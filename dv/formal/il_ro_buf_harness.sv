@@ -8,6 +8,7 @@ module il_ro_buf_harness
     parameter  int unsigned DERAND_EVENTS = 4,
     parameter  bit          RECORDS       = 1'b0,
     parameter  bit          CONTENTS      = 1'b0,
+    parameter  bit          RESETS        = 1'b0,
     localparam int unsigned LINKS         = COLUMNS_PER_WORD * ROWS / TOWERS_PER_WORD
 ) (
     input logic                                                            clk,
@@ -49,9 +50,13 @@ module il_ro_buf_harness
     first <= 1'b0;
   end
 
-  // one reset at the start, since a later one only clears what is checked
+  // a reset at the start, and later ones only where the task asks for them
   always_comb begin
-    assume (rst == first);
+    if (first) begin
+      assume (rst);
+    end else if (!RESETS) begin
+      assume (!rst);
+    end
   end
 
   // Events with records come within reach only in a narrower environment:

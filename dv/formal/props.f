@@ -16,6 +16,8 @@ dv/formal/il_ctl_counter_prop_bind.sv
 dv/formal/il_ro_buf_counter_prop_bind.sv
 dv/formal/il_ctl_counter_prop.sv
 dv/formal/il_ctl_counter_prop_cause_bind.sv
+dv/formal/il_ro_buf_counter_prop.sv
+dv/formal/il_ro_buf_counter_prop_cause_bind.sv
 dv/formal/il_mon_counter_prop.sv
 dv/formal/il_mon_counter_prop_bind.sv
 dv/formal/il_mon_selfcheck_prop.sv
