@@ -1146,7 +1146,8 @@ register that holds its unconstrained initial value.
      - commit checker
    * - ``il_ro_buf_harness.sv``
      - ``il_ro_buf`` at reduced size with free inputs, or with ``RECORDS`` in
-       the environment given under `Readout records`_
+       the environment given under `Readout records`_. ``RESETS`` frees
+       ``rst`` after the first cycle.
    * - ``il_ro_buf_prop.sv``
      - readout order, header and record framing checker
    * - ``il_ro_buf_clock_gate.sv``
@@ -1438,7 +1439,7 @@ with yices where the table names it.
      - smtbmc yices, k-induction
      - unbounded (induction length 8)
      - pass
-     - 28 s
+     - 18 s
      - ``il_reg_counter_prop``, in ``CZ_IGNORED_COUNT``, ``DEFER_COUNT``,
        ``COMMIT_COUNT`` and ``REFUSED_COUNT``: ``count_held``,
        ``count_steps``, ``count_stops_at_max``, ``count_never_wraps``,
@@ -1453,7 +1454,7 @@ with yices where the table names it.
      - smtbmc yices, k-induction
      - unbounded (induction length 8)
      - pass
-     - 20 s
+     - 13 s
      - ``il_reg_counter_prop``, in ``RO_ACCEPT_COUNT``,
        ``RO_DROP_COUNT``, ``RO_WINDOW_ERROR_COUNT`` and
        ``RO_THROTTLE_COUNT``: as above
@@ -1466,7 +1467,7 @@ with yices where the table names it.
      - abc bmc3
      - 16
      - pass
-     - 69 s
+     - 58 s
      - ``il_reg_counter_prop`` in the four readout counters, with the cause
        of ``il_ro_buf_counter_prop`` as the step: as above;
        ``il_ro_buf_counter_prop``: ``occupancy_held``,
@@ -1479,7 +1480,7 @@ with yices where the table names it.
      - smtbmc yices
      - 16
      - all four covers reached, at cycles 7, 3, 5 and 8
-     - 32 s
+     - 19 s
      - ``drop_caused``, ``window_error_caused``, ``throttle_caused``,
        ``event_released`` (cover)
 
@@ -1700,9 +1701,8 @@ reset carry no crossing. The reference keeps the occupancy from the kept
 accepts and from the events that leave the stream, each taking the size
 given by its header beat until its last beat, and an accept whose size does
 not fit beside it is dropped. ``RO_THROTTLE_COUNT`` counts a slot start whose
-previous cycle, port phase 0, had ``throttle`` high. The proof form assumes
-no accept in the first cycle after a reset, the case of the known reset
-issue of ``il_ro_buf``, which ``il_ctl`` never produces.
+previous cycle, port phase 0, had ``throttle`` high. Resets are free, and an
+accept in the first cycle after a reset is in the proof.
 
 The k-induction of these causes needs helpers that tie the reference to the
 unit's window check, occupancy, event queue, output queue, stage and output
@@ -1881,6 +1881,8 @@ Not covered
   first complete event. Stalls of a single cycle during records, windows of
   two or three slots and the full build are checked in simulation only, by
   ``il_ro_buf_prop`` and ``il_ro_buf_chk``.
+* The causes of the readout counters are bounded at 16 cycles, so the
+  release of an event with records is not in that proof.
 * The alignment proof follows links 0, 4 and 8 to 45 cycles, which covers one
   link of each column and each row pair. The other six links are covered to
   30 cycles only.

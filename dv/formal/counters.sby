@@ -138,7 +138,6 @@ bind il_ctl il_ctl_counter_prop #(
 
 [file ro_buf_cause_bind.sv]
 bind il_ro_buf il_ro_buf_counter_prop #(
-    .PROOF        (1'b1),
     .PIPE_DEPTH   (PIPE_DEPTH),
     .DERAND_EVENTS(DERAND_EVENTS)
 ) u_counter_cause_prop (

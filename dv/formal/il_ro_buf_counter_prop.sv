@@ -1,8 +1,6 @@
 module il_ro_buf_counter_prop
   import il_pkg::*;
 #(
-    // the proof leaves out an accept in the first cycle after a reset
-    parameter bit PROOF = 1'b0,
     parameter int unsigned PIPE_DEPTH = 512,
     parameter int unsigned DERAND_EVENTS = 16,
     localparam int unsigned OCCUPANCY_W = 8,
@@ -91,8 +89,6 @@ module il_ro_buf_counter_prop
   logic kept;
   logic throttle_q;
 
-  logic reset_q;
-
   // causes
   logic dropped;
   logic window_error;
@@ -127,10 +123,9 @@ module il_ro_buf_counter_prop
     end else if (slot_start) begin
       carried <= {carried[OLDEST-2:0], tag_valid};
     end
-    reset_q <= rst;
-    sample_error <= check_error;
+    sample_error   <= check_error;
     sample_latency <= bank_latency;
-    sample_window <= check_window;
+    sample_window  <= check_window;
   end
 
   // accept
@@ -163,15 +158,6 @@ module il_ro_buf_counter_prop
         end
       end
       throttle_q <= throttle;
-    end
-  end
-
-  // il_ctl samples the fast commands in a register that reset clears
-  if (PROOF) begin : g_environment
-    always_comb begin
-      if (!rst && reset_q) begin
-        assume (!accept);
-      end
     end
   end
 
@@ -343,7 +329,7 @@ module il_ro_buf_counter_prop
 
   window_state_matches :
   assert property (@(posedge clk) disable iff (rst)
-      unit_carried == carried && (reset_q || unit_error == sample_error)
+      unit_carried == carried && unit_error == sample_error
       && unit_latency == sample_latency
       && unit_window == sample_window && sample_window[0] != '0 && sample_window[1] != '0)
   else $error("window check differs from the reference");

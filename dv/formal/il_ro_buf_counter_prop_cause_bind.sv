@@ -1,5 +1,4 @@
 bind il_ro_buf il_ro_buf_counter_prop #(
-    .PROOF        (1'b0),
     .PIPE_DEPTH   (PIPE_DEPTH),
     .DERAND_EVENTS(DERAND_EVENTS)
 ) u_counter_cause_prop (
