@@ -1659,6 +1659,29 @@ cycle after the reset, must be a window error. With a window check that took
 the old flags in the reset cycle, ``contents`` fails ``record_after_release``
 at step 29 on a record of such a row.
 
+Two ways of taking the free tasks as far as events with records were tried,
+and neither is in the proof. A deeper bounded run is out of reach. With every
+input free and ``DERAND_EVENTS`` = 1, each cycle beyond the twelfth took about
+2.5 times as long as the one before (cycle 14 after 38 s with ``abc bmc3``,
+cycle 15 after 104 s with ``smtbmc yices``), and the first event with records
+ends near cycle 35. Freeing ``m_axis_tready`` in every cycle of the
+``RECORDS`` environment is out of reach for the same reason: ``abc bmc3``
+needed 549 s to reach cycle 44, with the time doubling about every two
+cycles, against the 74 cycles that the first complete event needs. An
+unbounded proof by k-induction needs helper invariants that place every kept
+accept in the event queue, the output queue or the output register, with its
+number, slots, size and record position, and the ranks and derandomizer rows
+that its records are built from. Only the first layer was written, the sizes
+and the occupancy in ``il_ro_buf_counter_prop``, and the induction step on
+that layer alone was not decided (see `Register counters`_).
+
+Windows of two and three slots cannot carry records in the reduced build,
+because U = 4 where ``PIPE_DEPTH`` is below 64 puts every slot other than
+s − 4 out of reach, so they are always window errors there. A proof of them
+needs ``PIPE_DEPTH`` = 64 (U = 32, a pipeline of 256 rows) and L ≥ 6 for
+W = 3, so the accept cannot come before the sixth slot and the bound would
+pass 100 cycles.
+
 Register counters
 ~~~~~~~~~~~~~~~~~
 
@@ -1875,12 +1898,15 @@ Not covered
 
 * The alignment and commit proofs are bounded, except for the four probed bits
   of the commit proof. The latency proof is bounded.
-* The readout proofs are bounded. Events with records are in the proof only
-  in the environment of ``RECORDS`` (see `Readout records`_), with L = 4,
-  W = 1 and ``m_axis_tready`` held between slot starts, and only up to the
-  first complete event. Stalls of a single cycle during records, windows of
-  two or three slots and the full build are checked in simulation only, by
-  ``il_ro_buf_prop`` and ``il_ro_buf_chk``.
+* The readout proofs are bounded. With every input free they end at 17 and
+  18 cycles, before the first event with records. Events with records are in
+  the proof only in the environment of ``RECORDS`` (see `Readout records`_),
+  with L = 4, W = 1, slots of nine cycles, releases in the second and third
+  cycle of a slot and ``m_axis_tready`` held between slot starts, and only up
+  to the first complete event at cycle 73. Stalls of a single cycle during
+  records, windows of two or three slots, later events and the full build are
+  checked in simulation only, by ``il_ro_buf_prop`` and ``il_ro_buf_chk``.
+  The reasons are given under `Readout records`_.
 * The causes of the readout counters are bounded at 16 cycles, so the
   release of an event with records is not in that proof.
 * The alignment proof follows links 0, 4 and 8 to 45 cycles, which covers one
