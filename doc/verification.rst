@@ -1663,8 +1663,8 @@ Two ways of taking the free tasks as far as events with records were tried,
 and neither is in the proof. A deeper bounded run is out of reach. With every
 input free and ``DERAND_EVENTS`` = 1, each cycle beyond the twelfth took about
 2.5 times as long as the one before (cycle 14 after 38 s with ``abc bmc3``,
-cycle 15 after 104 s with ``smtbmc yices``), and the first event with records
-ends near cycle 35. Freeing ``m_axis_tready`` in every cycle of the
+cycle 15 after 104 s with ``smtbmc yices``), and the last beat of an event
+with records leaves about 36 cycles after its accept. Freeing ``m_axis_tready`` in every cycle of the
 ``RECORDS`` environment is out of reach for the same reason: ``abc bmc3``
 needed 549 s to reach cycle 44, with the time doubling about every two
 cycles, against the 74 cycles that the first complete event needs. An
@@ -1679,8 +1679,8 @@ Windows of two and three slots cannot carry records in the reduced build,
 because U = 4 where ``PIPE_DEPTH`` is below 64 puts every slot other than
 s − 4 out of reach, so they are always window errors there. A proof of them
 needs ``PIPE_DEPTH`` = 64 (U = 32, a pipeline of 256 rows) and L ≥ 6 for
-W = 3, so the accept cannot come before the sixth slot and the bound would
-pass 100 cycles.
+W = 3, so the accept cannot come before the sixth slot (cycle 55 with slots
+of nine cycles) and the bound would pass 90 cycles.
 
 Register counters
 ~~~~~~~~~~~~~~~~~
@@ -1709,9 +1709,9 @@ access completes. The reference treats a crossing-zero in the cycle in which
 a drained slot stops as ignored and counted, so that input of the
 Environment table is in this proof, and so is a restart write that completes
 in a phase-0 cycle, except at t(0). There ``il_ctl`` ignores the restart, so
-the proof form assumes that no restart write completes at t(0). For the induction the reference
-is compared with the slot, drain, request, deferral and spacing registers of
-the unit (``slot_state_matches``, ``drain_state_matches``,
+the proof form assumes that no restart write completes at t(0). For the
+induction the reference is compared with the slot, drain, request, deferral
+and spacing registers of the unit (``slot_state_matches``, ``drain_state_matches``,
 ``commit_state_matches``, ``steps_match``), so these helpers, unlike the
 counter properties, depend on the unit's encoding.
 
@@ -1731,15 +1731,16 @@ The k-induction of these causes needs helpers that tie the reference to the
 unit's window check, occupancy, event queue, output queue, stage and output
 register (``window_state_matches``, ``occupancy_matches``,
 ``occupancy_held``, ``words_match``). With them, ``smtbmc yices`` did not
-decide the induction step within ten minutes at induction lengths 2 and 4,
-and ``abc pdr`` had proved 29 of the 32 assertions after 13 minutes, with the
-three queue helpers still open. The ``ro_buf_causes`` task is therefore
-bounded at 16 cycles with ``DERAND_EVENTS`` = 1, which reaches window errors,
-drops, throttle and the release of events without records (the
-``ro_buf_cover`` task), but not the release of an event with records, near
-cycle 35. In simulation the checkers
-and their helpers are bound into every top-level test, where no counter
-comes near 0xFFFFFFFF.
+decide the induction step in runs of 4 to 12 minutes at induction lengths 2,
+4 and 8. ``abc pdr``, run on the helpers and the counters with the step from
+the event nets, had proved 29 of the 32 assertions after 30 minutes, with
+three still open. The ``ro_buf_causes`` task is therefore bounded at 16
+cycles with ``DERAND_EVENTS`` = 1, which reaches window errors, drops,
+throttle and the release of events without records (the ``ro_buf_cover``
+task), but not the release of an event with records, about 36 cycles after
+its accept. In
+simulation the checkers and their helpers are bound into every top-level
+test, where no counter comes near 0xFFFFFFFF.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
