@@ -1705,11 +1705,9 @@ every cause steps the counter unless it holds 0xFFFFFFFF. A crossing-zero
 ignored in port cycle c, a deferred resync sampled at t(k) and a commit
 decided in cycle c count in the cycle after, because ``il_ctl`` samples the
 fast commands in a register. A refused shadow write counts in the cycle its
-access completes. The reference treats a crossing-zero in the cycle in which
-a drained slot stops as ignored and counted, so that input of the
-Environment table is in this proof, and so is a restart write that completes
-in a phase-0 cycle, except at t(0). There ``il_ctl`` ignores the restart, so
-the proof form assumes that no restart write completes at t(0). For the
+access completes. Every input is free, restart writes completing at a phase
+0 or with the crossing-zero that starts the slot and crossing-zeros in the
+cycle the slot stops included. For the
 induction the reference is compared with the slot, drain, request, deferral
 and spacing registers of the unit (``slot_state_matches``, ``drain_state_matches``,
 ``commit_state_matches``, ``steps_match``), so these helpers, unlike the

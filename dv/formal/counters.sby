@@ -2,8 +2,7 @@
 # resets. The ctl and ro_buf tasks are unbounded k-induction, where the depth
 # is the induction length and the base case runs from reset to the same
 # depth. In the ctl task each counter is also checked against its cause at the
-# ports, and the restart write completing at t(0) is left out (see
-# il_ctl_counter_prop). The causes of the readout counters are bounded
+# ports. The causes of the readout counters are bounded
 # (ro_buf_causes), because the induction over the queues was not decided, and
 # ro_buf_cover shows each cause within that bound.
 [tasks]
@@ -100,9 +99,7 @@ ro_buf_cause_bind.sv
 --top il_ro_buf_harness
 
 [file ctl_cause_bind.sv]
-bind il_ctl il_ctl_counter_prop #(
-    .PROOF(1'b1)
-) u_counter_cause_prop (
+bind il_ctl il_ctl_counter_prop u_counter_cause_prop (
     .clk               (clk),
     .rst               (rst),
     .fast_cmd          (fast_cmd),

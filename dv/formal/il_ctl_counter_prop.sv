@@ -1,9 +1,6 @@
 module il_ctl_counter_prop
   import il_pkg::*;
-#(
-    // the proof leaves out a restart write completing at t(0)
-    parameter bit PROOF = 1'b0
-) (
+(
     input logic                    clk,
     input logic                    rst,
     input logic [  FAST_CMD_W-1:0] fast_cmd,
@@ -133,9 +130,10 @@ module il_ctl_counter_prop
   always_comb begin
     draining = draining_q;
     drain = drain_q;
+    // a restart written with the starting crossing-zero finds the slot waiting
     if (start) begin
-      draining = restart_write;
-      drain = DRAIN_W'(restart_write);
+      draining = 1'b0;
+      drain = '0;
     end else if (boundary) begin
       draining = draining_q || restart_q || restart_write;
       drain = draining_q ? drain_q + 1'b1 : DRAIN_W'(draining);
@@ -146,7 +144,7 @@ module il_ctl_counter_prop
     end
   end
 
-  assign restart = running && !draining && (restart_q || restart_write);
+  assign restart = running && !draining && !start && (restart_q || restart_write);
 
   // A crossing-zero is ignored while the slot runs, except at a phase 0 that
   // carries a crossing, and in the cycle the slot stops.
@@ -204,15 +202,6 @@ module il_ctl_counter_prop
       zero_ignored_step <= zero_ignored;
       defer_step <= defer;
       commit_step <= commit;
-    end
-  end
-
-  // the proof leaves out the input of the Environment table
-  if (PROOF) begin : g_environment
-    always_comb begin
-      if (!rst) begin
-        assume (!(start && restart_write));
-      end
     end
   end
 

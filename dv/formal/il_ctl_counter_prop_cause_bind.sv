@@ -1,6 +1,4 @@
-bind il_ctl il_ctl_counter_prop #(
-    .PROOF(1'b0)
-) u_counter_cause_prop (
+bind il_ctl il_ctl_counter_prop u_counter_cause_prop (
     .clk               (clk),
     .rst               (rst),
     .fast_cmd          (fast_cmd),
