@@ -1439,7 +1439,7 @@ with yices where the table names it.
      - smtbmc yices, k-induction
      - unbounded (induction length 8)
      - pass
-     - 18 s
+     - 15 s
      - ``il_reg_counter_prop``, in ``CZ_IGNORED_COUNT``, ``DEFER_COUNT``,
        ``COMMIT_COUNT`` and ``REFUSED_COUNT``: ``count_held``,
        ``count_steps``, ``count_stops_at_max``, ``count_never_wraps``,
