@@ -94,17 +94,21 @@ module il_eg_find
     if (rst) begin
       column_valid   <= 1'b0;
       template_valid <= 1'b0;
+      column_group   <= '0;
+      column_tag     <= '0;
+      template_group <= '0;
+      template_tag   <= '0;
     end else begin
       column_valid   <= tower.valid;
       template_valid <= column_valid;
-    end
-    if (tower.valid) begin
-      column_group <= tower.group;
-      column_tag   <= tower.tag;
-    end
-    if (column_valid) begin
-      template_group <= column_group;
-      template_tag   <= column_tag;
+      if (tower.valid) begin
+        column_group <= tower.group;
+        column_tag   <= tower.tag;
+      end
+      if (column_valid) begin
+        template_group <= column_group;
+        template_tag   <= column_tag;
+      end
     end
   end
 
@@ -135,8 +139,15 @@ module il_eg_find
     end
   end
 
+  // The data behind the quiet and nonzero flags is reset as well. Synthesis folds
+  // the flags into the comparators and adders, where a start-up X can otherwise
+  // meet its own inverse and stay X in a gate-level simulation.
   always_ff @(posedge clk) begin
-    if (tower.valid) begin
+    if (rst) begin
+      window_class     <= '0;
+      window_et        <= '0;
+      window_saturated <= '0;
+    end else if (tower.valid) begin
       for (int col = 0; col < SLOTS; col++) begin
         if (!window_quiet[col+SLOTS]) begin
           window_class[col] <= window_class[col+SLOTS];
@@ -331,10 +342,18 @@ module il_eg_find
         held_quiet[region_col] <= engine_quiet[ENGINE];
         held_flag[region_col]  <= engine_flag[ENGINE];
       end
-      for (int row = 0; row < REGION_ROWS; row++) begin
-        if (ready && engine_candidate[ENGINE][row]) begin
-          held_et[region_col][row] <= engine_et[ENGINE][row];
-          held_saturated[region_col][row] <= engine_saturated[ENGINE][row];
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        held_et[region_col] <= '0;
+        held_saturated[region_col] <= '0;
+      end else begin
+        for (int row = 0; row < REGION_ROWS; row++) begin
+          if (ready && engine_candidate[ENGINE][row]) begin
+            held_et[region_col][row] <= engine_et[ENGINE][row];
+            held_saturated[region_col][row] <= engine_saturated[ENGINE][row];
+          end
         end
       end
     end

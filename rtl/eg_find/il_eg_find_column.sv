@@ -72,26 +72,36 @@ module il_eg_find_column
     end
   end
 
+  // held sums are reset so that no start-up X reaches the region selection
   always_ff @(posedge clk) begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      for (int row = 0; row < TEMPLATE_ROWS; row++) begin
-        if (advance && next_live[slot][row]) begin
-          slot_sum[slot][row] <= next_sum[slot][row];
-          slot_saturated[slot][row] <= next_saturated[slot][row];
+    if (rst) begin
+      slot_sum        <= '0;
+      slot_saturated  <= '0;
+      slot_zero       <= '0;
+      carry_sum       <= '0;
+      carry_saturated <= '0;
+      carry_zero      <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        for (int row = 0; row < TEMPLATE_ROWS; row++) begin
+          if (advance && next_live[slot][row]) begin
+            slot_sum[slot][row] <= next_sum[slot][row];
+            slot_saturated[slot][row] <= next_saturated[slot][row];
+          end
+        end
+        if (advance && load_slot[slot] && !column_quiet[slot]) begin
+          slot_zero[slot] <= tower_zero[slot];
         end
       end
-      if (advance && load_slot[slot] && !column_quiet[slot]) begin
-        slot_zero[slot] <= tower_zero[slot];
+      for (int row = 0; row < TEMPLATE_ROWS; row++) begin
+        if (advance && slot_live[SLOTS-1][row]) begin
+          carry_sum[row] <= slot_sum[SLOTS-1][row];
+          carry_saturated[row] <= slot_saturated[SLOTS-1][row];
+        end
       end
-    end
-    for (int row = 0; row < TEMPLATE_ROWS; row++) begin
-      if (advance && slot_live[SLOTS-1][row]) begin
-        carry_sum[row] <= slot_sum[SLOTS-1][row];
-        carry_saturated[row] <= slot_saturated[SLOTS-1][row];
+      if (advance && !slot_quiet[SLOTS-1]) begin
+        carry_zero <= slot_zero[SLOTS-1];
       end
-    end
-    if (advance && !slot_quiet[SLOTS-1]) begin
-      carry_zero <= slot_zero[SLOTS-1];
     end
   end
 

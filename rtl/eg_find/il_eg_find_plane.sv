@@ -95,16 +95,24 @@ module il_eg_find_plane
     end
   end
 
+  // held assignments are reset so that no start-up X reaches the template priority
   always_ff @(posedge clk) begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (advance && next_live[slot]) begin
-        slot_b1[slot] <= next_b1[slot];
-        slot_c1[slot] <= next_c1[slot];
+    if (rst) begin
+      slot_b1  <= '0;
+      slot_c1  <= '0;
+      carry_b1 <= '0;
+      carry_c1 <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (advance && next_live[slot]) begin
+          slot_b1[slot] <= next_b1[slot];
+          slot_c1[slot] <= next_c1[slot];
+        end
       end
-    end
-    if (advance && slot_live[SLOTS-1]) begin
-      carry_b1 <= slot_b1[SLOTS-1];
-      carry_c1 <= slot_c1[SLOTS-1];
+      if (advance && slot_live[SLOTS-1]) begin
+        carry_b1 <= slot_b1[SLOTS-1];
+        carry_c1 <= slot_c1[SLOTS-1];
+      end
     end
   end
 

@@ -131,6 +131,8 @@ module il_esum
     for (int lane = 0; lane < LANES; lane++) begin
       if (valid_1 && live_1[lane]) column_sum_2[lane] <= column_sum[lane];
     end
+    // data read behind a live flag or the first beat is reset, so no start-up X reaches the adders
+    if (rst) column_sum_2 <= '0;
   end
 
   // stage 3: cos and sin products on the column sums
@@ -172,6 +174,11 @@ module il_esum
         product_x_3[lane] <= $signed({1'b0, column_sum_2[lane]}) * $signed(cos_factor[lane]);
         product_y_3[lane] <= $signed({1'b0, column_sum_2[lane]}) * $signed(sin_factor[lane]);
       end
+    end
+    if (rst) begin
+      lane_total_3 <= '0;
+      product_x_3  <= '0;
+      product_y_3  <= '0;
     end
   end
 
@@ -227,6 +234,12 @@ module il_esum
       missing_y_acc <= missing_y_next;
     end
     if (valid_3 && core_beat) saturated_acc <= saturated_next;
+    if (rst) begin
+      total_acc <= '0;
+      missing_x_acc <= '0;
+      missing_y_acc <= '0;
+      saturated_acc <= 1'b0;
+    end
   end
 
   // a crossing is summed only when its first core beat was seen, so a crossing

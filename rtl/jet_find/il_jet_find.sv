@@ -102,11 +102,17 @@ module il_jet_find
     end
   end
 
+  // the data behind a live flag is reset too, so no start-up X reaches the adders
   always_ff @(posedge clk) begin
-    for (int unsigned row = 0; row < KEPT_ROWS; row++) begin
-      if (tower.valid && pair_live[2][row]) begin
-        held_et[row] <= pair_et[2][row];
-        held_saturated[row] <= pair_saturated[2][row];
+    if (rst) begin
+      held_et <= '0;
+      held_saturated <= '0;
+    end else begin
+      for (int unsigned row = 0; row < KEPT_ROWS; row++) begin
+        if (tower.valid && pair_live[2][row]) begin
+          held_et[row] <= pair_et[2][row];
+          held_saturated[row] <= pair_saturated[2][row];
+        end
       end
     end
   end
@@ -243,11 +249,16 @@ module il_jet_find
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned column = 0; column < 3; column++) begin
-      for (int unsigned row = 0; row < KEPT_ROWS; row++) begin
-        if (step_active && shift_live[column][row]) begin
-          window_et[column][row] <= shift_et[column][row];
-          window_saturated[column][row] <= shift_saturated[column][row];
+    if (rst) begin
+      window_et <= '0;
+      window_saturated <= '0;
+    end else begin
+      for (int unsigned column = 0; column < 3; column++) begin
+        for (int unsigned row = 0; row < KEPT_ROWS; row++) begin
+          if (step_active && shift_live[column][row]) begin
+            window_et[column][row] <= shift_et[column][row];
+            window_saturated[column][row] <= shift_saturated[column][row];
+          end
         end
       end
     end
@@ -327,10 +338,19 @@ module il_jet_find
       jet.tag <= window_tag;
       jet.is_jet <= found;
     end
-    for (int unsigned row = 0; row < JET_ROWS; row++) begin
-      if (window_valid && found[row]) begin
-        jet.et[row] <= found_et[row];
-        jet.saturated[row] <= found_saturated[row];
+  end
+
+  // read behind is_jet by the sort
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      jet.et <= '0;
+      jet.saturated <= '0;
+    end else begin
+      for (int unsigned row = 0; row < JET_ROWS; row++) begin
+        if (window_valid && found[row]) begin
+          jet.et[row] <= found_et[row];
+          jet.saturated[row] <= found_saturated[row];
+        end
       end
     end
   end

@@ -262,9 +262,13 @@ module il_obj_sort_list
 
   assign run_merged = merge_rest(run_partial, RUN_FOLDED, 1, 2);
 
+  // The running lists are read behind the column index, which a merge network can
+  // fold in, so they are reset and hold no start-up X.
   always_ff @(posedge clk) begin
     for (int unsigned list = 0; list < 2; list++) begin
-      if (run_valid && run_target == list[0]) begin
+      if (rst) begin
+        running[list] <= '0;
+      end else if (run_valid && run_target == list[0]) begin
         running[list] <= run_merged[KEEP-1:0];
       end
     end

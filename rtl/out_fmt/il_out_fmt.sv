@@ -128,6 +128,15 @@ module il_out_fmt
       entry_missing_y[sum_entry] <= sum.missing_y;
       entry_sum_sat[sum_entry] <= sum.saturated;
     end
+    // the sums are read behind their flag by the limit comparators, so they hold no start-up X
+    if (rst) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        entry_total[entry] <= '0;
+        entry_missing_x[entry] <= '0;
+        entry_missing_y[entry] <= '0;
+        entry_sum_sat[entry] <= 1'b0;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin

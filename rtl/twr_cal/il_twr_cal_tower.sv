@@ -84,6 +84,13 @@ module il_twr_cal_tower
       em_saturated_1 <= em_saturated_in;
       had_saturated_1 <= had_saturated_in;
     end
+    // the layer data is read behind live into adders and comparators, so it holds no start-up X
+    if (rst) begin
+      em_1 <= '0;
+      had_1 <= '0;
+      em_saturated_1 <= 1'b0;
+      had_saturated_1 <= 1'b0;
+    end
   end
 
   // stage 2: bands, thresholds and tower sum
@@ -198,6 +205,14 @@ module il_twr_cal_tower
       sum_3 <= sum_2;
       em_saturated_3 <= em_saturated_2;
       had_saturated_3 <= had_saturated_2;
+    end
+    if (rst) begin
+      ratio_product_3 <= '0;
+      em_3 <= '0;
+      had_3 <= '0;
+      sum_3 <= '0;
+      em_saturated_3 <= 1'b0;
+      had_saturated_3 <= 1'b0;
     end
   end
 
