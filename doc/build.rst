@@ -462,11 +462,11 @@ synthesis from their load enables (``syn/README.rst``).
      - Ports
    * - ``il_ram_1p``
      - ``WIDTH``, ``DEPTH``
-     - ``clk``, ``enable``, ``write_enable``, ``address``, ``write_data``,
-       ``read_data``
+     - ``clk``, ``rst``, ``enable``, ``write_enable``, ``address``,
+       ``write_data``, ``read_data``
    * - ``il_ram_1r1w``
      - ``WIDTH``, ``DEPTH``
-     - ``clk``, ``write_enable``, ``write_address``, ``write_data``,
+     - ``clk``, ``rst``, ``write_enable``, ``write_address``, ``write_data``,
        ``read_enable``, ``read_address``, ``read_data``
    * - ``il_clock_gate``
      -
@@ -482,7 +482,9 @@ write of the same address of ``il_ram_1r1w`` in one cycle return the old word.
 at the end of the low phase. Its simulation model latches the enable while
 ``clk`` is low. The checker ``il_lib_chk`` is bound to both RAMs and asserts
 that an enabled address has no unknown bits and is below ``DEPTH``, and that
-read data does not change in the cycle after one without a read. Verilator
+read data does not change in the cycle after one without a read. Like the
+handshake assertions of the units, these are disabled while ``rst`` is high,
+and ``rst`` is read by the checker only. Verilator
 is a two-state simulator and replaces unknown values by random ones, so the
 unknown-bits assertion cannot fail in ``make test``. The
 testbench ``dv/unit/lib`` compares both RAMs with a reference array under

@@ -197,7 +197,11 @@ Reset
 
 Reset returns every register to its reset value, including the pattern, and
 disarms the spy. The capture register, the pattern row register and the buffer
-are not reset, and are written before they are read.
+are not reset, and are written before they are read. The buffer write is not
+gated by ``rst``. A capture that runs when ``rst`` is first sampled writes its
+row at that edge as in any cycle of the capture, and at power-up that edge can
+write one row from the undefined capture state into a buffer whose contents
+are undefined as well.
 
 Checker
 -------

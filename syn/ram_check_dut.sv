@@ -18,6 +18,7 @@ module il_ram_check_dut (
       .DEPTH(512)
   ) u_main (
       .clk         (clk),
+      .rst         (1'b0),
       .enable      (enable),
       .write_enable(write_enable),
       .address     (address),
@@ -30,6 +31,7 @@ module il_ram_check_dut (
       .DEPTH(256)
   ) u_side (
       .clk         (clk),
+      .rst         (1'b0),
       .enable      (enable),
       .write_enable(write_enable),
       .address     (address[7:0]),
@@ -43,6 +45,7 @@ module il_ram_check_dut (
       .DEPTH(144)
   ) u_file (
       .clk          (clk),
+      .rst          (1'b0),
       .write_enable (file_write_enable),
       .write_address(file_write_row),
       .write_data   (write_data[255:128]),

@@ -4,6 +4,10 @@ module il_ram_1r1w #(
     localparam int unsigned ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                  clk,
+    // read by the bound checker only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                  rst,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                  write_enable,
     input  logic [ADDR_WIDTH-1:0] write_address,
     input  logic [     WIDTH-1:0] write_data,

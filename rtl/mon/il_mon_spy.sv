@@ -117,8 +117,7 @@ module il_mon_spy
   // capture state
   assign record_start = slot_start && armed && !recording
       && ((trigger == TRIGGER_IMMEDIATE && settled) || start_pending);
-  // no buffer write in reset, when the capture state is not yet defined
-  assign write_enable = !rst && running && armed && (recording || record_start);
+  assign write_enable = running && armed && (recording || record_start);
   assign last_write = write_enable && write_address == LAST_ROW;
 
   always_ff @(posedge clk) begin
@@ -179,6 +178,7 @@ module il_mon_spy
       .DEPTH(ROWS)
   ) u_buffer (
       .clk          (clk),
+      .rst          (rst),
       .write_enable (write_enable),
       .write_address(write_address),
       .write_data   (capture),

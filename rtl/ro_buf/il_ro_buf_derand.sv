@@ -34,6 +34,7 @@ module il_ro_buf_derand
       .DEPTH(DEPTH)
   ) u_codes (
       .clk         (clk),
+      .rst         (rst),
       .enable      (enable),
       .write_enable(write_enable),
       .address     (address),
@@ -46,6 +47,7 @@ module il_ro_buf_derand
       .DEPTH(DEPTH)
   ) u_side (
       .clk         (clk),
+      .rst         (rst),
       .enable      (enable),
       .write_enable(write_enable),
       .address     (address),

@@ -35,6 +35,7 @@ module il_ro_buf_fifo #(
       .DEPTH(DEPTH)
   ) u_ram (
       .clk          (clk),
+      .rst          (rst),
       .write_enable (push),
       .write_address(write_pointer),
       .write_data   (push_data),

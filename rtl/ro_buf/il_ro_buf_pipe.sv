@@ -120,6 +120,7 @@ module il_ro_buf_pipe
         .DEPTH(BANK_DEPTH)
     ) u_codes (
         .clk         (clk),
+        .rst         (rst),
         .enable      (enable),
         .write_enable(write_active),
         .address     (address[BANK_ADDR_W-1:0]),
@@ -132,6 +133,7 @@ module il_ro_buf_pipe
         .DEPTH(BANK_DEPTH)
     ) u_side (
         .clk         (clk),
+        .rst         (rst),
         .enable      (enable),
         .write_enable(write_active),
         .address     (address[BANK_ADDR_W-1:0]),

@@ -39,6 +39,7 @@ module tb_lib;
       .DEPTH(SINGLE_DEPTH)
   ) u_ram_1p (
       .clk         (clk),
+      .rst         (1'b0),
       .enable      (single_enable),
       .write_enable(single_write_enable),
       .address     (single_address),
@@ -59,6 +60,7 @@ module tb_lib;
       .DEPTH(DUAL_DEPTH)
   ) u_ram_1r1w (
       .clk          (clk),
+      .rst          (1'b0),
       .write_enable (dual_write_enable),
       .write_address(dual_write_address),
       .write_data   (dual_write_data),
@@ -100,6 +102,7 @@ module tb_lib;
       .DEPTH(2)
   ) u_race_ram (
       .clk         (clk),
+      .rst         (1'b0),
       .enable      (race_enable),
       .write_enable(race_write),
       .address     (1'b0),
