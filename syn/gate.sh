@@ -15,6 +15,8 @@ jobs=${GATE_JOBS:-2}
 build_timeout=${GATE_BUILD_TIMEOUT:-3600}
 sim_timeout=${GATE_SIM_TIMEOUT:-7200}
 memory_limit_gb=${GATE_MEMORY_GB:-16}
+parallel=${GATE_PARALLEL:-2}
+seeds=(1 2)
 test_name=smoke
 
 fail() {
@@ -92,6 +94,18 @@ done
 yosys -q -l "$out/cells.log" -p "$read_libs write_verilog -noattr $out/cells.v" >/dev/null 2>&1 ||
   fail "cell models not written, see $out/cells.log"
 
+# every state variable of a cell model takes a random start value in a build with GATE_RANDOM_START
+awk '{ print }
+     /^  reg (\[[0-9]+:[0-9]+\] )?[A-Za-z_][A-Za-z_0-9]*;$/ {
+       name = $NF; sub(/;$/, "", name); states++
+       print "`ifdef GATE_RANDOM_START"
+       print "  initial `GATE_RANDOM_START.random_start(" name ");"
+       print "`endif"
+     }
+     END { if (states == 0) exit 1 }' "$out/cells.v" >"$out/cells_start.v" ||
+  fail "no state variable found in the cell models $out/cells.v"
+mv "$out/cells_start.v" "$out/cells.v"
+
 # RTL run of the test, checked against the model, which records the ports every cycle
 echo "gate: building the RTL testbench with the port recorder"
 timeout "$build_timeout" verilator --binary --timing --assert --x-assign unique --x-initial unique \
@@ -120,27 +134,61 @@ shortened=$(awk '$1 == "1" { n++ } END { print n + 0 }' "$out/reset1/vectors.txt
 [ "$recorded" -ge 1 ] && [ "$shortened" -eq 1 ] ||
   fail "the vectors hold $recorded reset cycles, the shortened ones $shortened instead of 1"
 
-# the netlist, started from X, replays the inputs and checks its outputs after reset
-echo "gate: building the netlist replay"
+# the netlist replays the inputs from X and from random start values, and checks its outputs
+sources=(rtl/il_pkg.sv dv/gate/tb_gate_replay.sv "$syn_out/netlist.v" "$out/cells.v" syn/sim_models.v)
+echo "gate: building the netlist replays"
 limited "$out/replay_build.log" "$build_timeout" iverilog -g2012 -o "$out/replay.vvp" \
-  -s tb_gate_replay rtl/il_pkg.sv dv/gate/tb_gate_replay.sv "$syn_out/netlist.v" "$out/cells.v" \
-  syn/sim_models.v || fail "netlist replay build failed or timed out, see $out/replay_build.log"
+  -s tb_gate_replay "${sources[@]}" &
+x_build=$!
+limited "$out/random_build.log" "$build_timeout" iverilog -g2012 -o "$out/random.vvp" \
+  -DGATE_RANDOM_START=tb_gate_replay -s tb_gate_replay "${sources[@]}" &
+random_build=$!
+wait "$x_build" || fail "netlist replay build failed or timed out, see $out/replay_build.log"
+wait "$random_build" || fail "random-start replay build failed or timed out, see $out/random_build.log"
+
+# run name, vectors, start and simulation
 runs=(smoke reset1)
-echo "gate: replaying $test_name on the netlist with $recorded reset cycles and with 1"
-pids=()
-for name in "${runs[@]}"; do
-  limited "$out/$name/replay.log" "$sim_timeout" vvp -n "$out/replay.vvp" \
-    +vectors="$out/$name/vectors.txt" &
-  pids+=($!)
+vectors_of=(smoke reset1)
+start_of=(X X)
+for seed in "${seeds[@]}"; do
+  runs+=("random$seed" "random${seed}_reset1")
+  vectors_of+=(smoke reset1)
+  start_of+=("seed $seed" "seed $seed")
 done
+echo "gate: replaying $test_name on the netlist with $recorded reset cycles and with 1," \
+  "from X and from random values with seeds ${seeds[*]}, $parallel at a time"
 status=0
+pids=()
+wait_runs() {
+  local index
+  for index in "${!pids[@]}"; do
+    wait "${pids[$index]}" || {
+      echo "gate: netlist replay ${runs[$index]} failed, ran out of time or memory," \
+        "see $out/${runs[$index]}/replay.log" >&2
+      status=1
+    }
+  done
+}
 for index in "${!runs[@]}"; do
-  wait "${pids[$index]}" || {
-    echo "gate: netlist replay ${runs[$index]} failed, ran out of time or memory," \
-      "see $out/${runs[$index]}/replay.log" >&2
-    status=1
-  }
+  name=${runs[$index]}
+  mkdir -p "$out/$name"
+  if [ "${start_of[$index]}" = X ]; then
+    image=$out/replay.vvp
+    plusargs=()
+  else
+    image=$out/random.vvp
+    plusargs=(+seed="${start_of[$index]#seed }")
+  fi
+  limited "$out/$name/replay.log" "$sim_timeout" vvp -n "$image" \
+    +vectors="$out/${vectors_of[$index]}/vectors.txt" "${plusargs[@]}" &
+  pids[index]=$!
+  running=$(jobs -rp | wc -l)
+  while [ "$running" -ge "$parallel" ]; do
+    sleep 5
+    running=$(jobs -rp | wc -l)
+  done
 done
+wait_runs
 run_time=$(($(date +%s) - start))
 
 # summary
@@ -148,11 +196,12 @@ run_time=$(($(date +%s) - start))
   echo "gate-level check of il_l1calo, test $test_name, netlist $syn_out/netlist.v ($netlist_state)"
   echo "run time: $run_time s"
   echo
-  printf '%-8s  %12s  %8s  %12s  %15s  %9s  %9s  %10s\n' run reset_cycles vectors \
+  printf '%-15s  %6s  %12s  %8s  %12s  %15s  %9s  %9s  %10s\n' run start reset_cycles vectors \
     compared_out compared_reset control_x data_x mismatches
 } >"$out/results.txt"
 total=0
-for name in "${runs[@]}"; do
+for index in "${!runs[@]}"; do
+  name=${runs[$index]}
   log=$out/$name/replay.log
   counts=$(sed -n 's/^gate replay: \([0-9]*\) cycles compared after reset, \([0-9]*\) in reset$/\1 \2/p' "$log")
   unknown=$(sed -n 's/^gate replay: control outputs unknown in \([0-9]*\) cycles, data unknown under valid in \([0-9]*\), outputs differ in \([0-9]*\)$/\1 \2 \3/p' "$log")
@@ -164,9 +213,23 @@ for name in "${runs[@]}"; do
   fi
   read -r compared in_reset <<<"$counts"
   read -r control_x data_x mismatches <<<"$unknown"
-  resets=$([ "$name" = smoke ] && echo "$recorded" || echo 1)
-  printf '%-8s  %12s  %8s  %12s  %15s  %9s  %9s  %10s\n' "$name" "$resets" "$vectors" \
-    "$compared" "$in_reset" "$control_x" "$data_x" "$mismatches" >>"$out/results.txt"
+  resets=$([ "${vectors_of[$index]}" = smoke ] && echo "$recorded" || echo 1)
+  start_kind=${start_of[$index]}
+  [ "$start_kind" = X ] || start_kind=${start_kind#seed }
+  if [ "$start_kind" = X ]; then
+    grep -q '^gate replay: started from X$' "$log" || {
+      echo "gate: error: $log does not say that it started from X" >&2
+      status=1
+    }
+  else
+    grep -q "^gate replay: started from random values, seed $start_kind\$" "$log" || {
+      echo "gate: error: $log does not say that it started from random values with seed $start_kind" >&2
+      status=1
+    }
+    start_kind=seed$start_kind
+  fi
+  printf '%-15s  %6s  %12s  %8s  %12s  %15s  %9s  %9s  %10s\n' "$name" "$start_kind" "$resets" \
+    "$vectors" "$compared" "$in_reset" "$control_x" "$data_x" "$mismatches" >>"$out/results.txt"
   if ! grep -q '^TEST PASSED' "$log" || grep -q 'TEST FAILED' "$log"; then
     echo "gate: error: netlist replay $name failed ($control_x cycles with an unknown control" \
       "output, $data_x with unknown data under valid, $mismatches differing from the RTL)," \

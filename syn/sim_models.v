@@ -6,7 +6,8 @@
 // bits whose wmask_in bit is set, returns the old word when the address being
 // written is read, and drives X after a read clock without ren_in. The Liberty
 // file gives the clock gate as a state table, which Yosys cannot turn into a
-// model.
+// model. With GATE_RANDOM_START set to the scope of the gate-level testbench,
+// every macro word and output register starts from a value drawn there.
 module fakeram7_256x256 (
     output reg [255:0] rd_out,
     input      [  7:0] addr_in,
@@ -17,6 +18,13 @@ module fakeram7_256x256 (
 );
 
   reg [255:0] mem[256];
+
+`ifdef GATE_RANDOM_START
+  initial begin
+    `GATE_RANDOM_START.random_start(rd_out);
+    for (int word = 0; word < 256; word++) mem[word] = `GATE_RANDOM_START.start_value();
+  end
+`endif
 
   always @(posedge clk) begin
     if (ce_in) begin
@@ -39,6 +47,13 @@ module fakeram7_256x34 (
 );
 
   reg [33:0] mem[256];
+
+`ifdef GATE_RANDOM_START
+  initial begin
+    `GATE_RANDOM_START.random_start(rd_out);
+    for (int word = 0; word < 256; word++) mem[word] = `GATE_RANDOM_START.start_value();
+  end
+`endif
 
   always @(posedge clk) begin
     if (ce_in) begin
@@ -64,6 +79,13 @@ module fakeregfile_128x64 (
 );
 
   reg [63:0] mem[128];
+
+`ifdef GATE_RANDOM_START
+  initial begin
+    `GATE_RANDOM_START.random_start(rdata_out);
+    for (int word = 0; word < 128; word++) mem[word] = `GATE_RANDOM_START.start_value();
+  end
+`endif
 
   always @(posedge wclk) begin
     if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);

@@ -49,6 +49,29 @@ module tb_gate_replay;
 
   always #(HALF_PERIOD) clk = !clk;
 
+  // start-up state of the cell and macro models in a replay built with GATE_RANDOM_START
+  // The state is set in the first low clock phase. A clock edge at time 0 would
+  // load X over it, and in that phase no flip-flop is clocked and every clock-gate
+  // latch is open.
+  localparam realtime START_TIME = 1.5 * HALF_PERIOD;
+  integer start_seed;
+  integer start_state;
+  bit start_seeded = 0;
+
+  function automatic logic [255:0] start_value();
+    if (!start_seeded) begin
+      if (!$value$plusargs("seed=%d", start_seed)) $fatal(1, "no +seed given for a random start");
+      start_state  = start_seed;
+      start_seeded = 1;
+    end
+    for (int part = 0; part < 8; part++) start_value[part*32+:32] = $random(start_state);
+  endfunction
+
+  task automatic random_start(output logic [255:0] value);
+    #(START_TIME);
+    value = start_value();
+  endtask
+
   il_l1calo dut (
       .clk          (clk),
       .rst          (rst),
@@ -289,6 +312,11 @@ module tb_gate_replay;
       if (differ_count[index] != 0)
         $display("gate replay: %s differs in %0d cycles", names[index], differ_count[index]);
     end
+`ifdef GATE_RANDOM_START
+    $display("gate replay: started from random values, seed %0d", start_seed);
+`else
+    $display("gate replay: started from X");
+`endif
     $display("gate replay: %0d vectors, reset ends at cycle %0d", cycle, reset_end);
     $display("gate replay: %0d cycles compared after reset, %0d in reset", compared,
              reset_compared);
