@@ -1423,6 +1423,16 @@ seen at the ports, and each is kept by the unit named.
        nonzero. A masked link that stays down loads no word. Tower data is
        stored only when nonzero and is read behind a per-tower nonzero flag,
        and the flags of a buffer load together only when one of them changes.
+   * - tower calibration (``il_twr_cal``)
+     - A tower is live when its code is nonzero, its link is good and it lies
+       inside the grid. The energy and class registers of a stage load only
+       with a live tower and are never read behind a clear live flag, and only
+       the live flag loads with every beat. The class of a tower that is not
+       live depends on the settings, its link flags and its position alone,
+       so it is found in the last stage from flags that travel with the beat.
+       An output register loads with a live tower, to clear a nonzero value,
+       or when the class of its idle tower changes, and every output loads
+       once after reset.
    * - masked and bad links (``il_twr_cal``)
      - Their towers are forced quiet and zero, so no later stage sees activity
        from them.

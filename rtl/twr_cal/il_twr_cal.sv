@@ -31,6 +31,8 @@ module il_twr_cal
   tag_t [STAGES-1:0] stage_tag;
   logic [STAGES-1:0][WORD_INDEX_W-1:0] stage_group;
   logic [STAGES-1:0][LINKS-1:0] stage_link_bad;
+  logic [STAGES-2:0][LINKS-1:0] stage_link_masked;
+  logic outputs_stale;
 
   assign advance = {stage_valid[STAGES-2:0], column.valid};
 
@@ -60,12 +62,18 @@ module il_twr_cal
       stage_tag[0] <= column.tag;
       stage_group[0] <= column.group;
       stage_link_bad[0] <= link_bad;
+      stage_link_masked[0] <= link_masked;
     end
     for (int stage = 1; stage < STAGES; stage++) begin
       if (advance[stage]) begin
         stage_tag[stage] <= stage_tag[stage-1];
         stage_group[stage] <= stage_group[stage-1];
         stage_link_bad[stage] <= stage_link_bad[stage-1];
+      end
+    end
+    for (int stage = 1; stage < STAGES - 1; stage++) begin
+      if (advance[stage]) begin
+        stage_link_masked[stage] <= stage_link_masked[stage-1];
       end
     end
   end
@@ -78,19 +86,61 @@ module il_twr_cal
   assign scale_epoch = column.tag.epoch;
   assign class_epoch = stage_tag[0].epoch;
 
-  // grid position of the three columns
+  // grid position of the three columns, at the input and in the last stage
+
+  function automatic logic [COLUMN_W-1:0] grid_column(input logic [WORD_INDEX_W-1:0] group,
+                                                      input logic [COLUMN_W-1:0] lane);
+    return COLUMN_W'(COLUMNS_PER_WORD) * COLUMN_W'(group) + lane;
+  endfunction
 
   logic [COLUMNS_PER_WORD-1:0] in_grid;
-  logic [COLUMNS_PER_WORD-1:0][COLUMN_W-2:0] super_col;
+  logic [COLUMNS_PER_WORD-1:0] last_in_grid;
+  logic [COLUMNS_PER_WORD-1:0][COLUMN_W-2:0] last_super_col;
 
   always_comb begin
     for (int lane = 0; lane < COLUMNS_PER_WORD; lane++) begin
-      logic [COLUMN_W-1:0] grid_col;
-      grid_col = COLUMN_W'(COLUMNS_PER_WORD) * COLUMN_W'(column.group) + COLUMN_W'(lane);
-      in_grid[lane] = grid_col < COLUMN_W'(COLS);
-      super_col[lane] = grid_col[COLUMN_W-1:1];
+      logic [COLUMN_W-1:0] last_col;
+      last_col = grid_column(stage_group[STAGES-2], COLUMN_W'(lane));
+      in_grid[lane] = grid_column(column.group, COLUMN_W'(lane)) < COLUMN_W'(COLS);
+      last_in_grid[lane] = last_col < COLUMN_W'(COLS);
+      last_super_col[lane] = last_col[COLUMN_W-1:1];
     end
   end
+
+  // class of a tower that is not live
+  // It depends on the settings only, so it is found once for all towers, in
+  // the last stage and from the bank of the crossing there.
+  logic last_epoch;
+  logic [CLASS_CODES-1:0] zero_electron_hit;
+  logic [CLASS_CODES-1:0] zero_quiet_hit;
+  logic zero_below_bound;
+  logic zero_electron_any;
+  tower_class_t zero_electron_class;
+  tower_class_t zero_fallback_class;
+  tower_class_t zero_class;
+
+  assign last_epoch = stage_tag[STAGES-2].epoch;
+
+  always_comb begin
+    for (int code_index = 0; code_index < CLASS_CODES; code_index++) begin
+      zero_electron_hit[code_index] = cfg.bank[last_epoch].class_electron[code_index] &&
+          cfg.bank[last_epoch].class_threshold[code_index] == '0;
+      zero_quiet_hit[code_index] = !cfg.bank[last_epoch].class_electron[code_index] &&
+          cfg.bank[last_epoch].class_threshold[code_index] != '0;
+    end
+    zero_below_bound = cfg.bank[last_epoch].quiet_bound != '0;
+  end
+
+  il_twr_cal_class u_zero_class (
+      .electron_hit  (zero_electron_hit),
+      .quiet_hit     (zero_quiet_hit),
+      .below_bound   (zero_below_bound),
+      .electron_any  (zero_electron_any),
+      .electron_class(zero_electron_class),
+      .fallback_class(zero_fallback_class)
+  );
+
+  assign zero_class = zero_electron_any ? zero_electron_class : zero_fallback_class;
 
   // towers
 
@@ -103,16 +153,20 @@ module il_twr_cal
       localparam int unsigned GEOM_BASE = SUPER_COLS * (row / 2);
 
       logic live;
-      logic force_hadronic;
-      logic force_quiet;
       logic geom_masked;
+      tower_class_t idle_class;
 
+      // bad, masked and out-of-grid towers are never live, and their class is
+      // forced in the last stage from the link flags that travel with the beat
       always_comb begin
         live = column.nonzero[lane][row] && in_grid[lane] && !link_bad[LINK] && !link_masked[LINK];
-        force_hadronic = in_grid[lane] && link_bad[LINK];
-        force_quiet = !in_grid[lane] || link_masked[LINK];
-        geom_masked = in_grid[lane] &&
-            cfg.bank[scale_epoch].geom_mask[GEOM_INDEX_W'(GEOM_BASE) + GEOM_INDEX_W'(super_col[lane])];
+        geom_masked = last_in_grid[lane] && cfg.bank[last_epoch].geom_mask[
+            GEOM_INDEX_W'(GEOM_BASE) + GEOM_INDEX_W'(last_super_col[lane])];
+        idle_class = zero_class;
+        if (last_in_grid[lane] && stage_link_bad[STAGES-2][LINK]) idle_class = CLASS_HADRONIC;
+        if (!last_in_grid[lane] || stage_link_masked[STAGES-2][LINK] || geom_masked) begin
+          idle_class = CLASS_QUIET;
+        end
       end
 
       il_twr_cal_tower u_tower (
@@ -121,9 +175,6 @@ module il_twr_cal
           .advance           (advance),
           .code              (column.code[lane][row]),
           .live              (live),
-          .force_hadronic    (force_hadronic),
-          .force_quiet       (force_quiet),
-          .geom_masked       (geom_masked),
           .em_factor         (cfg.bank[scale_epoch].em_factor[row]),
           .had_factor        (cfg.bank[scale_epoch].had_factor[row]),
           .band_edge         (cfg.bank[class_epoch].band_edge),
@@ -131,6 +182,9 @@ module il_twr_cal
           .class_threshold   (cfg.bank[class_epoch].class_threshold),
           .class_electron    (cfg.bank[class_epoch].class_electron),
           .quiet_bound       (cfg.bank[class_epoch].quiet_bound),
+          .idle_class        (idle_class),
+          .geom_masked       (geom_masked),
+          .outputs_stale     (outputs_stale),
           .eg_class          (tower.eg_class[lane][row]),
           .eg_et             (tower.eg_et[lane][row]),
           .eg_saturated      (tower.eg_saturated[lane][row]),
@@ -141,6 +195,15 @@ module il_twr_cal
           .class_nonzero_next(class_nonzero_next[lane][row]),
           .et_nonzero_next   (et_nonzero_next[lane][row])
       );
+    end
+  end
+
+  // the outputs load in full once after reset, later only where they change
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      outputs_stale <= 1'b1;
+    end else if (advance[STAGES-1]) begin
+      outputs_stale <= 1'b0;
     end
   end
 

@@ -2,13 +2,13 @@ module il_twr_cal_tower
   import il_pkg::*;
 (
     input  logic                                         clk,
+    // read by the bound checker only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                         rst,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [             3:0]              advance,
     input  logic         [TOWER_CODE_W-1:0]              code,
     input  logic                                         live,
-    input  logic                                         force_hadronic,
-    input  logic                                         force_quiet,
-    input  logic                                         geom_masked,
     input  logic         [    FACTOR_W-1:0]              em_factor,
     input  logic         [    FACTOR_W-1:0]              had_factor,
     input  logic         [  BAND_EDGES-1:0][   ET_W-1:0] band_edge,
@@ -16,6 +16,9 @@ module il_twr_cal_tower
     input  logic         [ CLASS_CODES-1:0][   ET_W-1:0] class_threshold,
     input  logic         [ CLASS_CODES-1:0]              class_electron,
     input  logic         [        ET_W-1:0]              quiet_bound,
+    input  tower_class_t                                 idle_class,
+    input  logic                                         geom_masked,
+    input  logic                                         outputs_stale,
     output tower_class_t                                 eg_class,
     output logic         [        ET_W-1:0]              eg_et,
     output logic                                         eg_saturated,
@@ -63,9 +66,6 @@ module il_twr_cal_tower
   end
 
   logic live_1;
-  logic force_hadronic_1;
-  logic force_quiet_1;
-  logic geom_1;
   logic [ET_W-1:0] em_1;
   logic [ET_W-1:0] had_1;
   logic em_saturated_1;
@@ -74,9 +74,6 @@ module il_twr_cal_tower
   always_ff @(posedge clk) begin
     if (advance[0]) begin
       live_1 <= live;
-      force_hadronic_1 <= force_hadronic;
-      force_quiet_1 <= force_quiet;
-      geom_1 <= geom_masked;
     end
     if (advance[0] && live) begin
       em_1 <= em_et_in;
@@ -122,10 +119,9 @@ module il_twr_cal_tower
     below_bound = sum_seen < TOWER_ET_W'(quiet_bound);
   end
 
+  // the class flags of a tower that is not live are never read, so they load
+  // with its energies
   logic live_2;
-  logic force_hadronic_2;
-  logic force_quiet_2;
-  logic geom_2;
   logic [CLASS_CODES-1:0] electron_hit_2;
   logic [CLASS_CODES-1:0] quiet_hit_2;
   logic below_bound_2;
@@ -139,14 +135,11 @@ module il_twr_cal_tower
   always_ff @(posedge clk) begin
     if (advance[1]) begin
       live_2 <= live_1;
-      force_hadronic_2 <= force_hadronic_1;
-      force_quiet_2 <= force_quiet_1;
-      geom_2 <= geom_1;
+    end
+    if (advance[1] && live_1) begin
       electron_hit_2 <= electron_hit;
       quiet_hit_2 <= quiet_hit;
       below_bound_2 <= below_bound;
-    end
-    if (advance[1] && live_1) begin
       em_2 <= em_1;
       had_2 <= had_1;
       sum_2 <= sum_seen;
@@ -158,26 +151,20 @@ module il_twr_cal_tower
 
   // stage 3: ratio product and code priority
 
+  logic electron_any;
   tower_class_t electron_class;
   tower_class_t fallback_class;
 
-  always_comb begin
-    electron_class = CLASS_QUIET;
-    for (int code_index = 0; code_index < CLASS_CODES; code_index++) begin
-      if (electron_hit_2[code_index]) electron_class = CLASS_W'(code_index + 1);
-    end
-
-    fallback_class = CLASS_HADRONIC;
-    for (int code_index = CLASS_CODES - 1; code_index >= 0; code_index--) begin
-      if (quiet_hit_2[code_index]) fallback_class = CLASS_W'(code_index + 1);
-    end
-    if (below_bound_2) fallback_class = CLASS_QUIET;
-  end
+  il_twr_cal_class u_class (
+      .electron_hit  (electron_hit_2),
+      .quiet_hit     (quiet_hit_2),
+      .below_bound   (below_bound_2),
+      .electron_any  (electron_any),
+      .electron_class(electron_class),
+      .fallback_class(fallback_class)
+  );
 
   logic live_3;
-  logic force_hadronic_3;
-  logic force_quiet_3;
-  logic geom_3;
   logic electron_any_3;
   tower_class_t electron_class_3;
   tower_class_t fallback_class_3;
@@ -191,14 +178,11 @@ module il_twr_cal_tower
   always_ff @(posedge clk) begin
     if (advance[2]) begin
       live_3 <= live_2;
-      force_hadronic_3 <= force_hadronic_2;
-      force_quiet_3 <= force_quiet_2;
-      geom_3 <= geom_2;
-      electron_any_3 <= |electron_hit_2;
-      electron_class_3 <= electron_class;
-      fallback_class_3 <= fallback_class;
     end
     if (advance[2] && live_2) begin
+      electron_any_3 <= electron_any;
+      electron_class_3 <= electron_class;
+      fallback_class_3 <= fallback_class;
       ratio_product_3 <= RATIO_PRODUCT_W'(em_2) * RATIO_PRODUCT_W'(ratio_2);
       em_3 <= em_2;
       had_3 <= had_2;
@@ -207,6 +191,9 @@ module il_twr_cal_tower
       had_saturated_3 <= had_saturated_2;
     end
     if (rst) begin
+      electron_any_3 <= 1'b0;
+      electron_class_3 <= CLASS_QUIET;
+      fallback_class_3 <= CLASS_QUIET;
       ratio_product_3 <= '0;
       em_3 <= '0;
       had_3 <= '0;
@@ -221,48 +208,36 @@ module il_twr_cal_tower
   logic ratio_pass;
   logic eg_live;
   tower_class_t class_next;
+  logic held_nonzero;
+  logic output_load;
 
   always_comb begin
-    // a tower that is not live has both layers at 0, which always passes
-    ratio_pass = !live_3 || {had_3, RATIO_W'(0)} <= ratio_product_3;
+    eg_live = live_3 && !geom_masked;
+    ratio_pass = {had_3, RATIO_W'(0)} <= ratio_product_3;
 
-    class_next = (ratio_pass && electron_any_3) ? electron_class_3 : fallback_class_3;
-    if (force_hadronic_3) class_next = CLASS_HADRONIC;
-    if (force_quiet_3 || geom_3) class_next = CLASS_QUIET;
+    class_next = idle_class;
+    if (eg_live) class_next = (ratio_pass && electron_any_3) ? electron_class_3 : fallback_class_3;
 
-    eg_live = live_3 && !geom_3;
     class_nonzero_next = class_next != CLASS_QUIET;
     et_nonzero_next = live_3 && sum_3 != '0;
   end
 
-  // the wide output registers load only while the new or the held value can be
-  // nonzero, and start dirty so the first beat after reset clears them
-  logic eg_dirty;
-  logic tower_dirty;
+  // An output loads only with a live tower, to clear a nonzero value or to
+  // follow a change of its idle class. The idle class is compared rather than
+  // the class, which keeps the ratio cut out of the clock-gate enable.
+  assign held_nonzero = eg_nonzero || eg_saturated || tower_nonzero || tower_saturated;
+  assign output_load = advance[3] &&
+      (live_3 || held_nonzero || outputs_stale || idle_class != eg_class);
 
   always_ff @(posedge clk) begin
-    if (rst) begin
-      eg_dirty <= 1'b1;
-      tower_dirty <= 1'b1;
-    end else if (advance[3]) begin
-      eg_dirty <= eg_live;
-      tower_dirty <= live_3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance[3]) begin
+    if (output_load) begin
       eg_class <= class_next;
+      eg_et <= eg_live ? em_3 : '0;
       eg_nonzero <= eg_live && em_3 != '0;
       eg_saturated <= eg_live && em_saturated_3;
+      tower_et <= live_3 ? sum_3 : '0;
       tower_nonzero <= et_nonzero_next;
       tower_saturated <= live_3 && (em_saturated_3 || had_saturated_3);
-    end
-    if (advance[3] && (eg_live || eg_dirty)) begin
-      eg_et <= eg_live ? em_3 : '0;
-    end
-    if (advance[3] && (live_3 || tower_dirty)) begin
-      tower_et <= live_3 ? sum_3 : '0;
     end
   end
 
