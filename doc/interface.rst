@@ -1420,9 +1420,10 @@ seen at the ports, and each is kept by the unit named.
      - Rule
    * - link receivers (``il_lnk_rx``)
      - Each half of an input word loads only when it or the stored half is
-       nonzero. A masked link that stays down loads no word. Tower data is
-       stored only when nonzero and is read behind a per-tower nonzero flag,
-       and the flags of a buffer load together only when one of them changes.
+       nonzero. A masked link that stays down loads no word. A payload word
+       is stored only when one of its two towers is nonzero, each tower is
+       read behind its own nonzero flag, and the flags of a buffer load
+       together only when one of them changes.
    * - tower calibration (``il_twr_cal``)
      - A tower is live when its code is nonzero, its link is good and it lies
        inside the grid. The energy and class registers of a stage load only

@@ -74,8 +74,8 @@ content would change.
        value is nonzero
    * - ``payload``
      - 3 × 8 × 2 × 16 in the full build
-     - one per tower
-     - its payload word is accepted and the tower is nonzero
+     - one per word
+     - its payload word is accepted and one of its two towers is nonzero
    * - ``payload_nonzero``
      - 3 × 16 in the full build
      - one per buffer

@@ -203,8 +203,9 @@ module il_lnk_rx_link
   end
 
   // payload buffers
-  // Tower data loads only when nonzero and is read behind its flag. The flags of
-  // a buffer load together, and only when one of them changes.
+  // A word loads only when one of its towers is nonzero, both halves under one
+  // clock gate, and a tower is read behind its own flag. The flags of a buffer
+  // load together, and only when one of them changes.
   always_comb begin
     for (int half = 0; half < TOWERS_PER_WORD; half++) begin
       word_nonzero[half] = word[half*TOWER_CODE_W+:TOWER_CODE_W] != '0;
@@ -239,11 +240,9 @@ module il_lnk_rx_link
     for (int buffer = 0; buffer < BUFFERS; buffer++) begin
       for (int index = 0; index < STORED_WORDS; index++) begin
         if (payload_accept && window_buffer == BUFFER_W'(buffer)
-            && position == POSITION_W'(index + 1)) begin
+            && position == POSITION_W'(index + 1) && word_nonzero != '0) begin
           for (int half = 0; half < TOWERS_PER_WORD; half++) begin
-            if (word_nonzero[half]) begin
-              payload[buffer][index][half] <= word[half*TOWER_CODE_W+:TOWER_CODE_W];
-            end
+            payload[buffer][index][half] <= word[half*TOWER_CODE_W+:TOWER_CODE_W];
           end
         end
       end
