@@ -452,7 +452,12 @@ macro. The macros have no write mask, so neither do the wrappers. Each RAM
 clocks its array through its own ``il_clock_gate``, enabled by ``enable`` on
 ``il_ram_1p`` and by ``write_enable`` or ``read_enable`` on ``il_ram_1r1w``, so
 the array clock runs only on an access. Wider registers are gated by
-synthesis from their load enables (``syn/README.rst``).
+synthesis from their load enables (``syn/README.rst``). A bank of registers
+that holds still for long stretches can sit behind an ``il_clock_gate`` of its
+own, so that the gates synthesis inserts inside it see no clock between its
+loads (the pattern flops and counters of ``il_mon``). Its enable must cover
+every cycle in which a register of the bank loads, because the proofs replace
+the gate by the free clock.
 
 .. list-table::
    :header-rows: 1

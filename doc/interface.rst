@@ -1455,6 +1455,13 @@ seen at the ports, and each is kept by the unit named.
      - Pipeline registers load only with a valid beat, lists only when
        written, counters only on their event or clearing write, and
        configuration banks and the shadow only on a write or a commit.
+   * - monitoring counters and pattern (``il_mon``)
+     - Three banks take their clock through a clock gate in front of the gates
+       that synthesis inserts for their registers. The injection pattern is
+       clocked only in a reset or ``PATTERN`` write cycle, the link counters
+       only in the cycle after a release or in a reset or register write
+       cycle, and the activity counters of a core column only when the column
+       has a nonzero tower to count or the counts clear.
    * - RAMs
      - Every RAM wrapper gates its array clock, so a macro is clocked only in
        a cycle with a read or a write.

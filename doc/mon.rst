@@ -182,7 +182,26 @@ Power
 
 Counters, map, occupancy, settings and pattern flops load only on their step,
 update or write, and the pattern row register loads only for injected
-crossings. The spy capture register loads only while the buffer is armed, and
+crossings. Three banks are clocked through an ``il_clock_gate`` of their own,
+so that the gates synthesis inserts below it see no clock while the bank
+holds still.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bank
+     - Gates below it
+     - Gate open in a cycle with
+   * - pattern flops
+     - 1,152, one per byte
+     - a reset or a ``PATTERN`` write
+   * - link counters
+     - 108, one per counter
+     - a reset, a register write, or the release that the counters step on
+   * - activity counters of one core column
+     - 16, one per tower
+     - a reset, a clear of the counts, or the column's beat with a nonzero
+       tower while counting The spy capture register loads only while the buffer is armed, and
 the buffer is clocked only on a write or a read. The activity counters of a
 column step only in the cycle of its group.
 

@@ -1152,7 +1152,8 @@ register that holds its unconstrained initial value.
      - readout order, header and record framing checker
    * - ``il_ro_buf_clock_gate.sv``
      - ungated stand-in for ``il_clock_gate``, used by every proof that holds
-       a RAM wrapper, so that no proof has a derived clock
+       a RAM wrapper or a gated register bank of ``il_mon``, so that no proof
+       has a derived clock
    * - ``il_l1calo_ungated.f``
      - the file list of ``rtl/il_l1calo.f`` with that stand-in, read by the
        alignment and latency proofs

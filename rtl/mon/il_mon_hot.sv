@@ -122,6 +122,28 @@ module il_mon_hot
   end
 
   // activity counts
+  // The counters of a column take their clock from a gate of their own, open
+  // only when the column has a nonzero tower to count or the counts clear,
+  // so that the gates synthesis inserts for single counters see no clock in
+  // the other cycles.
+  logic [CORE-1:0] column_clock_enable;
+  logic [CORE-1:0] column_clk;
+
+  for (genvar col = 0; col < CORE; col++) begin : g_column
+    localparam int unsigned POSITION = (HALO + col) % COLUMNS_PER_WORD;
+    localparam logic [WORD_INDEX_W-1:0] GROUP = WORD_INDEX_W'((HALO + col) / COLUMNS_PER_WORD);
+
+    assign column_clock_enable[col] = rst || clear_counts || (column_valid && column_group == GROUP
+        && counting_now && column_nonzero[POSITION][HALO+:CORE] != '0);
+
+    il_clock_gate u_column_gate (
+        .clk        (clk),
+        .enable     (column_clock_enable[col]),
+        .test_enable(1'b0),
+        .gated_clk  (column_clk[col])
+    );
+  end
+
   for (genvar tower = 0; tower < TOWERS; tower++) begin : g_tower
     localparam int unsigned ROW = HALO + tower / CORE;
     localparam int unsigned COL = HALO + tower % CORE;
@@ -131,13 +153,17 @@ module il_mon_hot
     assign count_step[tower] = column_valid && column_group == GROUP && counting_now
         && column_nonzero[POSITION][ROW];
 
-    always_ff @(posedge clk) begin
+    logic [COUNT_W-1:0] tower_count;
+
+    always_ff @(posedge column_clk[tower%CORE]) begin
       if (rst || clear_counts) begin
-        count[tower] <= '0;
+        tower_count <= '0;
       end else if (count_step[tower]) begin
-        count[tower] <= count[tower] + COUNT_W'(1);
+        tower_count <= tower_count + COUNT_W'(1);
       end
     end
+
+    assign count[tower] = tower_count;
 
     assign hot_next[tower] = threshold != '0 && count[tower] >= threshold;
   end

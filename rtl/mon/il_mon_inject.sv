@@ -140,10 +140,25 @@ module il_mon_inject
   assign refuse = enable || hold != '0 || injected_now;
 
   // pattern rows, loaded only by register writes
+  // The rows take their clock from a gate of their own, open only for a reset
+  // or a pattern write, so that the byte gates synthesis inserts below it see
+  // no clock between writes.
+  logic pattern_clock_enable;
+  logic pattern_clk;
+
+  assign pattern_clock_enable = rst || pattern_write;
+
+  il_clock_gate u_pattern_gate (
+      .clk        (clk),
+      .enable     (pattern_clock_enable),
+      .test_enable(1'b0),
+      .gated_clk  (pattern_clk)
+  );
+
   for (genvar row = 0; row < PAYLOAD_WORDS; row++) begin : g_row
     for (genvar link = 0; link < LINKS; link++) begin : g_link
       for (genvar lane = 0; lane < BYTES; lane++) begin : g_lane
-        always_ff @(posedge clk) begin
+        always_ff @(posedge pattern_clk) begin
           if (rst) begin
             pattern_word[row][link][8*lane+:8] <= '0;
           end else if (pattern_write && word_row == WORD_INDEX_W'(row)

@@ -52,6 +52,20 @@ module il_mon_link
   end
 
   // counters
+  // They step only in the cycle after a release, so they take their clock from
+  // a gate of their own that opens only then, for a reset or for a write.
+  logic counter_clock_enable;
+  logic counter_clk;
+
+  assign counter_clock_enable = rst || write || released;
+
+  il_clock_gate u_counter_gate (
+      .clk        (clk),
+      .enable     (counter_clock_enable),
+      .test_enable(1'b0),
+      .gated_clk  (counter_clk)
+  );
+
   assign word_link  = word[INDEX_W-1:FIELD_W];
   assign word_field = word[FIELD_W-1:0];
 
@@ -62,7 +76,7 @@ module il_mon_link
     assign link_write[link] = write && word_link == (INDEX_W - FIELD_W)'(link);
 
     il_mon_counter u_crc_count (
-        .clk  (clk),
+        .clk  (counter_clk),
         .rst  (rst),
         .clear(link_write[link] && word_field == FIELD_CRC),
         .step (crc_step[link]),
@@ -70,7 +84,7 @@ module il_mon_link
     );
 
     il_mon_counter u_bcid_count (
-        .clk  (clk),
+        .clk  (counter_clk),
         .rst  (rst),
         .clear(link_write[link] && word_field == FIELD_BCID),
         .step (bcid_step[link]),
@@ -78,7 +92,7 @@ module il_mon_link
     );
 
     il_mon_counter u_down_count (
-        .clk  (clk),
+        .clk  (counter_clk),
         .rst  (rst),
         .clear(link_write[link] && word_field == FIELD_DOWN),
         .step (down_step[link]),
