@@ -108,7 +108,7 @@ make pnr           # layout with the OpenROAD flow, of the reduced build or of o
 | CI disk peak, `make ci` on a fresh clone with 2 simulation jobs and 1 proof job | fits the free disk that `.ci/run` checks for (5 GiB) | 1.25 GiB in the repository, 0.65 GiB of it compiler cache (10.3 GiB before the mutant copies, passed test builds and proof models were deleted once read) | `make ci` |
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.7% (22.443 mW over 47.005 mW) on the whole design, missed; the SRAM macros take 8.5 mW in both tests (6.3 mW leakage), and without them the ratio is 36.1% (sources before the il_ctl load enable change) | `make power` |
 | synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | no unknown control output after reset, with the test's 8-cycle reset and with a 1-cycle reset; 528 of 531 cycles equal to the RTL, the other 3 with unknown bits in `obj_data` from the four-state pessimism listed in the known issues, so the run fails | `make gate` |
-| full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 685,389 cells, 207,474 µm² with 49 SRAM macros, worst setup slack +605.8 ps (il_out_fmt), no negative slack; 4,836 clock gates with 124,532 of 125,248 flip-flops behind one; every array above 4,096 bits in a macro (sources before the il_ctl answer and interrupt registers got load enables) | `make synth` |
+| full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 703,716 cells, 209,237 µm² with 49 SRAM macros, worst setup slack +622.5 ps (il_out_fmt), no negative slack; 4,838 clock gates with 124,658 of 125,293 flip-flops behind one; every array above 4,096 bits in a macro (sources of commit 4db2c70, before the il_twr_cal, il_lnk_rx and il_mon clock-gate changes) | `make synth` |
 | layout of a unit whole, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | il_ctl: 23,290 cells, 3,315 µm², 43.7% utilization, 23,227 of 23,227 nets routed, 0 DRC violations, setup +127.3 / +367.3 ps, hold +23.0 / +11.1 ps (WC / BC), 5,241 s, 9.6 GB peak; no other unit laid out | `make pnr BLOCK=il_ctl` |
 
 Per unit, from the same `make synth` run (flip-flops include the
@@ -116,24 +116,28 @@ configuration banks in il_ctl and the link buffers in il_lnk_rx):
 
 | Unit | Cells | Area (µm²) | Flip-flops | Clock gates | Worst slack (ps) |
 |---|---|---|---|---|---|
-| il_lnk_rx | 92,469 | 19,069 | 34,729 | 2,129 | +1,396.6 |
-| il_twr_cal | 211,072 | 26,035 | 14,106 | 365 | +1,363.7 |
-| il_eg_find | 34,556 | 5,034 | 5,582 | 273 | +1,814.7 |
-| il_jet_find | 19,258 | 2,838 | 2,645 | 160 | +1,537.5 |
-| il_esum | 18,711 | 2,244 | 673 | 15 | +1,154.7 |
-| il_obj_sort | 39,707 | 5,183 | 4,641 | 18 | +1,632.9 |
-| il_out_fmt | 18,077 | 3,333 | 5,239 | 47 | +605.8 |
-| il_ro_buf | 128,061 | 124,046 | 34,196 | 197 | +1,090.8 |
-| il_mon | 113,741 | 17,633 | 19,299 | 1,554 | +763.0 |
-| il_ctl | 9,737 | 2,060 | 4,138 | 78 | +940.4 |
+| il_lnk_rx | 92,469 | 19,069 | 34,729 | 2,129 | +1,399.4 |
+| il_twr_cal | 222,459 | 27,131 | 14,154 | 365 | +1,375.6 |
+| il_eg_find | 40,467 | 5,546 | 5,579 | 271 | +1,823.7 |
+| il_jet_find | 19,589 | 2,859 | 2,645 | 160 | +1,513.7 |
+| il_esum | 18,227 | 2,182 | 673 | 15 | +1,163.9 |
+| il_obj_sort | 42,846 | 5,531 | 4,641 | 18 | +1,615.1 |
+| il_out_fmt | 18,305 | 3,361 | 5,239 | 47 | +622.5 |
+| il_ro_buf | 127,943 | 124,020 | 34,196 | 197 | +1,091.1 |
+| il_mon | 111,512 | 17,464 | 19,299 | 1,554 | +767.7 |
+| il_ctl | 9,899 | 2,075 | 4,138 | 82 | +909.2 |
 
 The il_ro_buf area holds its 45 SRAM macros (pipeline and derandomizer) and
-the il_mon area the four register files of the spy buffer. The run took 40
-minutes of Yosys and 60 s of OpenSTA on the shared machine. The worst path at
-the ports has +1,531.1 ps. il_ctl has since been given load enables on its
-answer, interrupt and slot number registers; `make synth BLOCK=il_ctl` then
-reports 82 clock gates with 4,111 of its 4,138 flip-flops behind one, where
-the same run before the change reported 78 and 4,029.
+the il_mon area the four register files of the spy buffer. The run took 70
+minutes of Yosys and 124 s of OpenSTA on the loaded shared machine. The worst
+path at the ports has +1,531.3 ps. The reset of the data registers read behind
+a flag added about 18,000 cells to the previous run, most of them in
+il_twr_cal. After this run il_mon's pattern and counter banks got clock gates
+of their own, and `make synth BLOCK=il_mon` reports 112,668 cells, 19,299
+flip-flops and 1,572 gates (52 of them on the free clock) with +168.0 ps, and
+`make synth BLOCK=il_lnk_rx` 91,372 cells and 1,265 gates with +243.9 ps,
+both standing alone with the chip's port delays on every port. il_twr_cal has
+no synthesis figure on its current sources.
 
 The readout run in `make test` is the same test at 10,000 crossings
 (`top/readout` 271 events and 500 records, `top/readout_full_occupancy` 228
@@ -148,15 +152,19 @@ check that does not yet pass. Tests that fail are listed with their reasons in
 
 - Power misses its limit: `make power` on the whole design gives a ratio of
   47.7% against 40% (22.443 mW at 5% non-quiet towers over 47.005 mW at full
-  occupancy). The 49 SRAM macros take about 8.5 mW in both tests, 6.3 mW of
-  it leakage from the placeholder fakeram and register-file Liberty files,
-  and the pipeline macros are written in every crossing whatever its
-  occupancy. Without the macros the ratio is 36.1%. This is the second
-  attempt at the ratio (the first, 34.7%, had neither il_ro_buf nor il_mon),
-  so the miss is listed here with its best figure. `make power` took 83
-  minutes, most of it the Icarus replay of `power_full`. A replay in
-  Verilator was tried on an older netlist (about 65 minutes after synthesis,
-  47 of them its build) and not adopted.
+  occupancy). The 49 SRAM macros take about 8.5 mW in both tests, 6.3 mW of it
+  leakage from the placeholder fakeram and register-file Liberty files, and the
+  pipeline macros are written in every crossing whatever its occupancy. Without
+  the macros the ratio is 36.1%. This is the second attempt at the ratio (the
+  first, 34.7%, had neither il_ro_buf nor il_mon). `make power` now reports the
+  power of each unit, but no run with that split has finished yet. Since the
+  47.7% run the tower class flags of il_twr_cal load only with a live tower,
+  both towers of a link payload word share one clock gate, the il_mon pattern
+  and counter banks have clock gates of their own (1,554 gates on the free clock
+  down to 52), and the data registers read behind a flag are reset. None of this
+  has been measured by `make power`. Counted from the clock gates and flip-flops
+  they remove, these changes save about 1.36 mW at 5% and 0.81 mW at full
+  occupancy, which would still leave the ratio near 45.6%.
 - Some registers still have no usable load enable and so no clock gate: small
   groups in il_mon, 64 flip-flops of il_ro_buf in groups below eight (sequencer
   states, row and crossing counters, and the output queue head, which synthesis
@@ -180,54 +188,46 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   a set mask bit writes its bit.
 - `make synth` reports a hold slack of −4.4 ps with an ideal clock before hold
   repair. Hold is checked again after layout.
-- Layout: only il_ctl has been routed (`make pnr BLOCK=il_ctl`, passed at
-  both corners). il_out_fmt, il_esum, il_jet_find,
-  il_eg_find and il_obj_sort, the other units under 40,000 cells, have not
-  been laid out, because each il_ctl run took about 90 minutes on two cores
-  of the shared machine. The flow's own synthesis inserts no clock gates, so
-  the routed il_ctl holds more than twice the cells of `make synth`, and a
-  unit laid out alone has the chip's port delays on every port. The
-  larger units (il_lnk_rx, il_twr_cal, il_ro_buf, il_mon) have no layout at
-  full size. The second run of the reduced
-  build (sources from before the readout and monitoring units were in the
-  top, 131,829 cells after synthesis), with the global routing reserve
-  lowered to 10%, passed placement, clock tree and global routing, where the
-  worst setup slack at the slow corner after repair was +4.59 ps. Its detailed
-  routing was then killed for lack of memory (21.6 GB peak, with other jobs
-  on the machine) after 43 minutes. The first run had stopped in global
-  routing with congestion. With the readout and monitoring units in the top,
-  the flow's synthesis stopped at its memory check until the spy buffer was
-  mapped to register files there too. It now passes (`PNR_STAGE=synth make
-  pnr`, 674 s), and a run of the whole flow on the current reduced build
-  passed floorplan and was stopped in global placement to free the machine,
-  so no layout of the design with macros exists.
-- `make gate` fails on the current whole-design netlist: every control output
-  is known after reset, but `obj_data` has unknown bits in 3 cycles of the
-  first frame (smoke cycles 322 to 324, and cycles 315 to 317 with a 1-cycle
-  reset). The source is the un-reset data register `window_et[4][12][6]` of
-  il_eg_find, which holds its start-up X while its tower's nonzero flag is 0.
-  Synthesis folded the nonzero mask into the adder of the cluster sum, and in
-  one cell of it (an OA21 gate) that X meets its own inverse, so four-state
-  simulation gives X where the logic gives 0. Evaluated over all 2^21 values
-  of the unknown inputs, that sum bit is 0 as in the RTL, so this is not a
-  design fault, and whether it appears depends on how ABC maps the masked
-  adder (earlier netlists failed, passed and failed again). Other data
-  registers behind a reset flag were not searched for the same effect, and no
-  replay from random start-up values has been built.
+- Layout: the units below 40,000 cells are laid out from the `make synth`
+  netlist of the unit, with its clock gates (`make pnr BLOCK=il_<unit>`), and a
+  unit's port delays count from the clock at one of its registers, because the
+  other end of a unit port is a register on the same clock tree. None of the six
+  has finished with this flow yet. il_out_fmt passed the clock tree with 551
+  hold buffers and global routing without overflow. The earlier il_ctl layout
+  (passed at both corners) was made with the flow's own synthesis, without clock
+  gates. The large units (il_lnk_rx, il_twr_cal, il_ro_buf, il_mon) are to be
+  laid out at reduced sizes synthesized by the flow, without clock gates
+  (`doc/build.rst`, Layout), and none has been run past array mapping, so the
+  SRAM macros have not been placed or routed in any layout. The reduced build
+  whole needed more memory than the machine has (21.6 GB in detailed routing).
+- `make gate` has not been run to its end on the current sources. The data
+  registers read behind a valid, nonzero or live flag into adders and
+  comparators are now reset, among them `window_et` of il_eg_find, whose start-
+  up X met its own inverse in one cell of the earlier netlist and reached
+  `obj_data` in the first frame of `smoke`. The target now also replays the
+  netlist from random start values of every flip-flop, latch and macro word
+  (seeds 1 and 2, both resets), and each run must match the RTL in every cycle
+  after reset. The registers left without a reset in il_eg_find, il_jet_find,
+  il_esum, il_twr_cal, il_out_fmt and il_obj_sort are listed with their reasons
+  in `syn/README.rst`. il_ro_buf and il_mon were searched for the pattern but
+  not read in full.
 - The readout ordering proof (`ro_order`) is bounded. With every input free
-  (`bmc`, 17 cycles, and `small`, 18 cycles with a one-event derandomizer) it
-  ends before any event with records is sent. Events with records are
-  checked by the `records` and `contents` tasks to 74 cycles, where the
-  `cover` task reaches the first complete event with records at cycle 73.
-  These tasks assume a narrower environment than the specification gives:
-  slots of nine cycles, L = 4 and W = 1, every crossing released in the
-  second and third cycle of its slot, and `m_axis_tready` changing only at
-  slot starts. Single-cycle stalls during records, windows of two or three
-  slots, later events and the full build are checked only by `il_ro_buf_prop`
-  and `il_ro_buf_chk` in simulation. The `records`, `small` and `cover` tasks
-  took 9, 6 and 7 minutes on the shared machine, above the five-minute aim.
-  The proof replaces the RAM clock gate with an ungated stand-in, as the
-  alignment, latency, counter and il_mon proofs do.
+  (`bmc`, 17 cycles; `small`, 18 cycles with a one-event derandomizer) it ends
+  before any event with records is sent. Events with records are proved only in
+  a narrower environment than the specification gives (slots of nine cycles, L =
+  4, W = 1, releases in the second and third cycle of a slot, `m_axis_tready`
+  changing only at slot starts), by the `records` and `contents` tasks to 74
+  cycles, where the `cover` task reaches the first complete event with records
+  at cycle 73. These tasks allow an accept at the first slot start after reset.
+  A deeper free run and a run with `m_axis_tready` free in every cycle were
+  tried and are out of reach (each further cycle took about 2.5 times as long as
+  the one before), and a k-induction with helper invariants on the queues was
+  not decided. Windows of two and three slots cannot carry records in the
+  reduced build, whose pipeline is four crossings deep. Stalls inside records,
+  windows of two and three slots, later events and the full build are checked
+  only by `il_ro_buf_prop` and `il_ro_buf_chk` in simulation. The proof replaces
+  the RAM clock gate with an ungated stand-in, as the alignment, latency,
+  counter and il_mon proofs do.
 - The other proofs are mostly bounded (depths in `doc/verification.rst`), and
   the CRC is left out of the alignment proof. The il_mon proofs (`mon`) are
   unbounded, but the `counters`, `hot` and `unit` tasks prove by k-induction
@@ -272,12 +272,14 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   tests.
 - A counter stopping at 0xFFFFFFFF is proved in the reduced build for the 31
   counters of il_mon (`make formal`, proof `mon`, task `counters`), the four
-  control counters of il_ctl (proof `counters`, task `ctl`) and the four
-  readout counters of il_ro_buf (proof `counters`, task `ro_buf`). In
-  simulation it is reached only for `LINK_CRC_COUNT[0]` in `tb_mon`. The
-  il_ctl and il_ro_buf proofs take each counter's step from the unit's own
-  event net, so they do not prove that the right cause raises it, and the
-  il_ro_buf task has no reset after the first cycle.
+  control counters of il_ctl (proof `counters`, task `ctl`) and the four readout
+  counters of il_ro_buf (proof `counters`, task `ro_buf`, with resets). In
+  simulation it is reached only for `LINK_CRC_COUNT[0]` in `tb_mon`. The `ctl`
+  task also proves, by k-induction, that each control counter steps exactly on
+  its cause at the il_ctl ports, with helper assertions that compare the
+  reference with il_ctl's own registers. The readout counter causes are proved
+  only to 16 cycles (`ro_buf_causes`), which does not reach the release of an
+  event with records, and are checked in every top-level test.
 - In `readout_reset_access` the read in the first cycle after reset is of
   `RO_WATERMARK` only. The event counters are read from the next block on,
   because the accept of that first cycle changes them within the wait states
@@ -299,9 +301,6 @@ check that does not yet pass. Tests that fail are listed with their reasons in
 - Gap-free sending inside a readout event rests on a 12-beat output queue
   margin in il_ro_buf_zs, not on construction. The specification does not
   require it.
-- The RAM wrappers' assertions are not disabled during reset, so a RAM enable
-  driven by a flip-flop not yet reset could fire them in the first cycle;
-  il_mon gates its spy write with reset for this reason.
 - The CI disk peak was measured with 2 simulation jobs and 1 proof job only.
   The 4 and 4 jobs of an 8-core CI run were not measured, and the share of
   /tmp that CI itself takes could not be told apart from other work on the
