@@ -102,9 +102,9 @@ make pnr           # layout with the OpenROAD flow, of the reduced build or of o
 | link faults and monitoring: CRC errors, crossing-number mismatches, skews of 0 to 8 words on every link, a link that drops and returns | statuses, counters, `LINK_STATUS` with skew and the interrupt as the model, realignment at the next crossing-zero | 205 of 205 frames exact, 741 register accesses and 5 interrupt checks as the model | `make test TESTS=top/monitor_links` |
 | the six monitoring tests (links, hot towers, self-check, spy buffer, injection, reset) | every frame and register read as the model | 997 of 997 frames exact, 7,470 register accesses as the model, at most 2 wait states | `make test TESTS="top/monitor_links top/monitor_hot top/monitor_selfcheck top/monitor_spy top/monitor_inject top/monitor_reset"` |
 | a working day at once: occupancy shifts, menu retunes, link faults, accepts with backpressure, monitoring reads and clears, a restart | every frame, event, read and `irq` check as the model | 4,000 of 4,000 frames exact, 96 events and 165 records exact, 2,987 register accesses, 479 `irq` checks | `make test TESTS=top/soak` |
-| RTL coverage, all tests | 90% of lines and branches, every cover point | 98.1% of lines (2,259 of 2,303), 98.5% of branches (951 of 965), 31 of 31 cover points hit, from the 70 tests of the CI run | `make ci` (coverage phase) |
+| RTL coverage, all tests | 90% of lines and branches, every cover point | 98.1% of lines (2,333 of 2,377), 98.6% of branches (977 of 991), 31 of 31 cover points hit, from the 74 simulation tests of the CI run | `make ci` (coverage phase) |
 | mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
-| CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 1,309 s (21.8 minutes) with 4 proof and 4 simulation jobs, passed (lint 150 s, elab 101 s, test 514 s with 70 tests, coverage 2 s, mutants 552 s, formal 1,308 s with 25 tasks) | `make ci` |
+| CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 3,148 s (52.5 minutes) with 4 proof and 4 simulation jobs, passed, missed: the machine also ran a layout and two netlist power replays for most of the run (lint 391 s, elab 333 s, test 1,130 s with 75 tests, coverage 5 s, mutants 889 s, formal 3,140 s with 27 tasks, of which `ro_order records` alone took 3,123 s). The last run on a machine without other work took 1,309 s with 70 tests and 25 tasks | `make ci` |
 | CI disk peak, `make ci` on a fresh clone with 2 simulation jobs and 1 proof job | fits the free disk that `.ci/run` checks for (5 GiB) | 1.25 GiB in the repository, 0.65 GiB of it compiler cache (10.3 GiB before the mutant copies, passed test builds and proof models were deleted once read) | `make ci` |
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.7% (22.443 mW over 47.005 mW) on the whole design, missed; the SRAM macros take 8.5 mW in both tests (6.3 mW leakage), and without them the ratio is 36.1% (sources before the il_ctl load enable change) | `make power` |
 | synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | no unknown control output after reset, with the test's 8-cycle reset and with a 1-cycle reset; 528 of 531 cycles equal to the RTL, the other 3 with unknown bits in `obj_data` from the four-state pessimism listed in the known issues, so the run fails | `make gate` |
@@ -301,6 +301,12 @@ check that does not yet pass. Tests that fail are listed with their reasons in
 - Gap-free sending inside a readout event rests on a 12-beat output queue
   margin in il_ro_buf_zs, not on construction. The specification does not
   require it.
+- The CI wall time of the last `.ci/run` (3,148 s) is above the 30-minute aim.
+  It ran beside a layout and two netlist power replays, which were stopped for
+  part of the run, and its formal phase waited 3,123 s on `ro_order records`,
+  which took 9 minutes on an idle machine. It has not been measured again
+  without other work on the machine since two proof tasks and five tests were
+  added.
 - The CI disk peak was measured with 2 simulation jobs and 1 proof job only.
   The 4 and 4 jobs of an 8-core CI run were not measured, and the share of
   /tmp that CI itself takes could not be told apart from other work on the
