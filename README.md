@@ -107,9 +107,9 @@ make pnr           # layout with the OpenROAD flow, of the reduced build or of o
 | CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 3,148 s (52.5 minutes) with 4 proof and 4 simulation jobs, passed, missed: the machine also ran a layout and two netlist power replays for most of the run (lint 391 s, elab 333 s, test 1,130 s with 75 tests, coverage 5 s, mutants 889 s, formal 3,140 s with 27 tasks, of which `ro_order records` alone took 3,123 s). The last run on a machine without other work took 1,309 s with 70 tests and 25 tasks | `make ci` |
 | CI disk peak, `make ci` on a fresh clone with 2 simulation jobs and 1 proof job | fits the free disk that `.ci/run` checks for (5 GiB) | 1.25 GiB in the repository, 0.65 GiB of it compiler cache (10.3 GiB before the mutant copies, passed test builds and proof models were deleted once read) | `make ci` |
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.7% (22.443 mW over 47.005 mW) on the whole design, missed; the SRAM macros take 8.5 mW in both tests (6.3 mW leakage), and without them the ratio is 36.1% (sources before the il_ctl load enable change) | `make power` |
-| synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | no unknown control output after reset, with the test's 8-cycle reset and with a 1-cycle reset; 528 of 531 cycles equal to the RTL, the other 3 with unknown bits in `obj_data` from the four-state pessimism listed in the known issues, so the run fails | `make gate` |
+| synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | no unknown control output after reset, with the test's 8-cycle reset and with a 1-cycle reset; 528 of 531 cycles equal to the RTL, the other 3 with unknown bits in `obj_data` from the four-state pessimism of a register that is now reset, so the run failed (netlist from before the data register resets; no run on the current sources has completed) | `make gate` |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 703,716 cells, 209,237 µm² with 49 SRAM macros, worst setup slack +622.5 ps (il_out_fmt), no negative slack; 4,838 clock gates with 124,658 of 125,293 flip-flops behind one; every array above 4,096 bits in a macro (sources of commit 4db2c70, before the il_twr_cal, il_lnk_rx and il_mon clock-gate changes) | `make synth` |
-| layout of a unit whole, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | il_ctl: 23,290 cells, 3,315 µm², 43.7% utilization, 23,227 of 23,227 nets routed, 0 DRC violations, setup +127.3 / +367.3 ps, hold +23.0 / +11.1 ps (WC / BC), 5,241 s, 9.6 GB peak; no other unit laid out | `make pnr BLOCK=il_ctl` |
+| layout of a unit whole, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | il_ctl: 23,290 cells, 3,315 µm², 43.7% utilization, 23,227 of 23,227 nets routed, 0 DRC violations, setup +127.3 / +367.3 ps, hold +23.0 / +11.1 ps (WC / BC), 5,241 s, 9.6 GB peak, laid out from the flow's own synthesis without clock gates, before the flow took the `make synth` netlist; no other unit laid out | `make pnr BLOCK=il_ctl` |
 
 Per unit, from the same `make synth` run (flip-flops include the
 configuration banks in il_ctl and the link buffers in il_lnk_rx):
