@@ -14,7 +14,6 @@ report_activity_annotation -report_unannotated > $case/annotation.txt
 report_power -format json -digits 6 > $case/power.json
 report_power -digits 4 > $case/power.txt
 
-# split by unit, and the cells that draw most
+# split by unit
 set units [get_cells {u_lnk_rx u_twr_cal u_eg_find u_jet_find u_esum u_obj_sort u_out_fmt u_ro_buf u_mon u_ctl}]
 report_power -instances $units -format json > $case/units.json
-report_power -highest_power_instances 400 > $case/highest.txt
