@@ -157,14 +157,18 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   pipeline macros are written in every crossing whatever its occupancy. Without
   the macros the ratio is 36.1%. This is the second attempt at the ratio (the
   first, 34.7%, had neither il_ro_buf nor il_mon). `make power` now reports the
-  power of each unit, but no run with that split has finished yet. Since the
-  47.7% run the tower class flags of il_twr_cal load only with a live tower,
-  both towers of a link payload word share one clock gate, the il_mon pattern
-  and counter banks have clock gates of their own (1,554 gates on the free clock
-  down to 52), and the data registers read behind a flag are reset. None of this
-  has been measured by `make power`. Counted from the clock gates and flip-flops
-  they remove, these changes save about 1.36 mW at 5% and 0.81 mW at full
-  occupancy, which would still leave the ratio near 45.6%.
+  power of each unit. On the netlist of commit 4db2c70 the 5% test draws 22.643
+  mW, and its largest dynamic parts are il_lnk_rx (3.34 mW), il_ro_buf (3.04 mW,
+  with 6.19 mW of leakage, nearly all of it the macros), il_twr_cal (1.90 mW),
+  il_obj_sort (1.74 mW) and il_mon (1.32 mW) (`syn/README.rst`, Power). The
+  full-occupancy replay of that run had not finished, so it gives no new ratio.
+  Since the 47.7% run the tower class flags of il_twr_cal load only with a live
+  tower, both towers of a link payload word share one clock gate, the il_mon
+  pattern and counter banks have clock gates of their own (1,554 gates on the
+  free clock down to 52), and the data registers read behind a flag are reset.
+  None of this has been measured by `make power`. Counted from the clock gates
+  and flip-flops they remove, these changes save about 1.36 mW at 5% and 0.81 mW
+  at full occupancy, which would still leave the ratio near 45.6%.
 - Some registers still have no usable load enable and so no clock gate: small
   groups in il_mon, 64 flip-flops of il_ro_buf in groups below eight (sequencer
   states, row and crossing counters, and the output queue head, which synthesis
