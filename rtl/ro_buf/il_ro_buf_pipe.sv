@@ -30,21 +30,34 @@ module il_ro_buf_pipe
   localparam int unsigned BANKS = PIPE_DEPTH * PIPE_ROWS / BANK_DEPTH;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int unsigned CODE_WORD_TOWERS = (ROW_TOWERS > PIPE_WORD_TOWERS) ? PIPE_WORD_TOWERS : ROW_TOWERS;
+  localparam int unsigned CODE_WORDS = ROW_TOWERS / CODE_WORD_TOWERS;
+  localparam int unsigned CODE_WORD_W = CODE_WORD_TOWERS * TOWER_CODE_W;
+  localparam int unsigned FLAGGED_SIDE_W = SIDE_ROW_W + CODE_WORDS;
   localparam int unsigned FIRST_GROUP = HALO / COLUMNS_PER_WORD;
   localparam int unsigned LAST_GROUP = (COLS - HALO - 1) / COLUMNS_PER_WORD;
   localparam logic [ROW_INDEX_W-1:0] LAST_ROW = ROW_INDEX_W'(PIPE_ROWS - 1);
 
   logic [TOWERS-1:0][TOWER_CODE_W-1:0] stage_code;
+  logic [TOWERS-1:0] stage_nonzero;
   logic [SIDE_W-1:0] stage_side;
+  logic [PIPE_ROWS-1:0][CODE_WORDS-1:0] row_zero;
   logic write_active;
   logic [ROW_INDEX_W-1:0] write_row;
   logic [ADDR_W-1:0] write_address;
   logic [ADDR_W-1:0] address;
   logic [BANK_W-1:0] bank;
   logic [ROW_W-1:0] write_codes;
-  logic [SIDE_ROW_W-1:0] write_side;
-  logic [BANKS-1:0][ROW_W-1:0] bank_codes;
-  logic [BANKS-1:0][SIDE_ROW_W-1:0] bank_side;
+  logic [CODE_WORDS-1:0] write_zero;
+  logic [FLAGGED_SIDE_W-1:0] write_side;
+  logic [BANKS-1:0][CODE_WORDS-1:0][CODE_WORD_W-1:0] bank_codes;
+  logic [CODE_WORDS-1:0][CODE_WORD_W-1:0] stored_codes;
+  logic [FLAGGED_SIDE_W-1:0] stored_side;
+  logic [CODE_WORDS-1:0] read_zero;
+
+  if (ROW_TOWERS % CODE_WORD_TOWERS != 0) begin : g_words_checked
+    $error("rows of %0d towers do not split into words of %0d", ROW_TOWERS, CODE_WORD_TOWERS);
+  end
 
   // Rows hold 64 towers in tower-index order, so a row needs every core
   // column and the four rows are written after the last core column. Column
@@ -58,13 +71,25 @@ module il_ro_buf_pipe
     localparam int unsigned GROUP = GRID_COL / COLUMNS_PER_WORD;
     localparam int unsigned POSITION = GRID_COL % COLUMNS_PER_WORD;
 
-    always_ff @(posedge clk) begin
-      if (column.valid && column.group == WORD_INDEX_W'(GROUP)) begin
-        for (int core_row = 0; core_row < CORE; core_row++) begin
-          stage_code[CORE*core_row+core_col] <= column.code[POSITION][core_row+HALO];
+    // A tower loads only when its new or its held code is nonzero. The
+    // register is reset, because a tower that stays zero would otherwise keep
+    // its start value.
+    for (genvar core_row = 0; core_row < CORE; core_row++) begin : g_row
+      localparam int unsigned TOWER = CORE * core_row + core_col;
+
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          stage_code[TOWER] <= '0;
+        end else if (column.valid && column.group == WORD_INDEX_W'(GROUP)
+            && (column.code[POSITION][core_row+HALO] != '0 || stage_nonzero[TOWER])) begin
+          stage_code[TOWER] <= column.code[POSITION][core_row+HALO];
         end
       end
     end
+  end
+
+  for (genvar tower = 0; tower < TOWERS; tower++) begin : g_nonzero
+    assign stage_nonzero[tower] = stage_code[tower] != '0;
   end
 
   // statuses, crossing number and slot index, taken with the first core column
@@ -76,6 +101,13 @@ module il_ro_buf_pipe
       end
       stage_side[SIDE_BCID_LSB+:BCID_W] <= column.tag.bcid;
       stage_side[SIDE_SLOT_LSB+:SLOT_INDEX_W] <= column.tag.slot;
+    end
+  end
+
+  // zero flags of every staged row, one per code word
+  for (genvar row = 0; row < PIPE_ROWS; row++) begin : g_row_flags
+    for (genvar word = 0; word < CODE_WORDS; word++) begin : g_word
+      assign row_zero[row][word] = stage_nonzero[ROW_TOWERS*row+CODE_WORD_TOWERS*word+:CODE_WORD_TOWERS] == '0;
     end
   end
 
@@ -97,7 +129,8 @@ module il_ro_buf_pipe
 
   assign write_address = {stage_side[SIDE_SLOT_LSB+:SLOT_W], write_row};
   assign write_codes = stage_code[ROW_TOWERS*write_row+:ROW_TOWERS];
-  assign write_side = stage_side[SIDE_ROW_W*write_row+:SIDE_ROW_W];
+  assign write_zero = row_zero[write_row];
+  assign write_side = {write_zero, stage_side[SIDE_ROW_W*write_row+:SIDE_ROW_W]};
 
   // reads take the cycles that writes leave free
   assign read_grant = read_request && !write_active;
@@ -109,38 +142,46 @@ module il_ro_buf_pipe
     assign bank = '0;
   end
 
-  // banks of 1024 + 34 bits by 256 rows
+  // code words of 256 bits by 256 rows, one array each
   for (genvar index = 0; index < BANKS; index++) begin : g_bank
-    logic enable;
+    logic selected;
 
-    assign enable = (write_active || read_grant) && bank == BANK_W'(index);
+    assign selected = bank == BANK_W'(index);
 
-    il_ram_1p #(
-        .WIDTH(ROW_W),
-        .DEPTH(BANK_DEPTH)
-    ) u_codes (
-        .clk         (clk),
-        .rst         (rst),
-        .enable      (enable),
-        .write_enable(write_active),
-        .address     (address[BANK_ADDR_W-1:0]),
-        .write_data  (write_codes),
-        .read_data   (bank_codes[index])
-    );
+    for (genvar word = 0; word < CODE_WORDS; word++) begin : g_word
+      logic enable;
 
-    il_ram_1p #(
-        .WIDTH(SIDE_ROW_W),
-        .DEPTH(BANK_DEPTH)
-    ) u_side (
-        .clk         (clk),
-        .rst         (rst),
-        .enable      (enable),
-        .write_enable(write_active),
-        .address     (address[BANK_ADDR_W-1:0]),
-        .write_data  (write_side),
-        .read_data   (bank_side[index])
-    );
+      // a write skips a word of zero towers, whose flag stands for it
+      assign enable = selected && (write_active ? !write_zero[word] : read_grant);
+
+      il_ram_1p #(
+          .WIDTH(CODE_WORD_W),
+          .DEPTH(BANK_DEPTH)
+      ) u_codes (
+          .clk         (clk),
+          .rst         (rst),
+          .enable      (enable),
+          .write_enable(write_active),
+          .address     (address[BANK_ADDR_W-1:0]),
+          .write_data  (write_codes[CODE_WORD_W*word+:CODE_WORD_W]),
+          .read_data   (bank_codes[index][word])
+      );
+    end
   end
+
+  // side words and zero flags of every row, in one array
+  il_ram_1p #(
+      .WIDTH(FLAGGED_SIDE_W),
+      .DEPTH(PIPE_DEPTH * PIPE_ROWS)
+  ) u_side (
+      .clk         (clk),
+      .rst         (rst),
+      .enable      (write_active || read_grant),
+      .write_enable(write_active),
+      .address     (address),
+      .write_data  (write_side),
+      .read_data   (stored_side)
+  );
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -159,11 +200,18 @@ module il_ro_buf_pipe
       end
     end
 
-    assign read_codes = bank_codes[read_bank];
-    assign read_side  = bank_side[read_bank];
+    assign stored_codes = bank_codes[read_bank];
   end else begin : g_one_bank_read
-    assign read_codes = bank_codes[0];
-    assign read_side  = bank_side[0];
+    assign stored_codes = bank_codes[0];
+  end
+
+  // A flagged word was not written with its row and still holds an older
+  // crossing, so it reads as zero.
+  assign read_zero = stored_side[SIDE_ROW_W+:CODE_WORDS];
+  assign read_side = stored_side[SIDE_ROW_W-1:0];
+
+  for (genvar word = 0; word < CODE_WORDS; word++) begin : g_read_word
+    assign read_codes[CODE_WORD_W*word+:CODE_WORD_W] = read_zero[word] ? '0 : stored_codes[word];
   end
 
 endmodule

@@ -10,6 +10,9 @@ package il_ro_buf_pkg;
   localparam int unsigned SIDE_BCID_LSB = STATUS_FIELD_W;
   localparam int unsigned SIDE_SLOT_LSB = SIDE_BCID_LSB + BCID_W;
 
+  // towers in one pipeline code word, the width of a 256-bit macro
+  localparam int unsigned PIPE_WORD_TOWERS = 16;
+
   // record layout
   localparam int unsigned RECORD_TOWERS = 256;
   localparam int unsigned BITMAP_BEATS = 4;
