@@ -116,6 +116,11 @@ module tb_ro_buf
   int nonzero_percent = 30;
   int bad_link_percent = 0;
 
+  // blocks of towers in tower-index order forced to 0, one pattern bit a block
+  localparam int ZERO_BLOCK = TOWERS >= 16 ? TOWERS / 16 : 1;
+  bit zero_blocks = 1'b0;
+  logic [15:0] zero_patterns[4] = '{16'h0F5A, 16'hF0A5, 16'hFFFF, 16'h8421};
+
   function automatic void make_crossing(input int k);
     int ring = k % RING;
     for (int col = 0; col < int'(COLS); col++) begin
@@ -151,7 +156,9 @@ module tb_ro_buf
 
     for (int eta = HALO; eta < int'(ROWS - HALO); eta++) begin
       for (int phi = HALO; phi < int'(COLS - HALO); phi++) begin
-        slot_core[k][CORE*(eta-HALO)+(phi-HALO)] = grid[ring][phi][eta];
+        int t = CORE * (eta - HALO) + (phi - HALO);
+        if (zero_blocks && zero_patterns[k%4][(t/ZERO_BLOCK)%16]) grid[ring][phi][eta] = '0;
+        slot_core[k][t] = grid[ring][phi][eta];
       end
     end
   endfunction

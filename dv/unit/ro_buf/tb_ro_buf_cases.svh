@@ -443,6 +443,30 @@ task automatic case_lost_rows();
   end_case();
 endtask
 
+// One pipeline depth of full crossings, then crossings with zero blocks at the
+// same addresses. A word left out of a write still holds the full crossing,
+// so a record of a later crossing shows it unless the word reads as zero.
+task automatic case_zero_words();
+  int first_zero_slot;
+  begin_case("zero words over full rows");
+  ready_mode = READY_ALWAYS;
+  bad_link_percent = 0;
+  set_readout(NEAR_LATENCY, WIDE_WINDOW);
+  fill_mode = 1'b1;
+  wait_slot(slot_now + int'(PIPE_DEPTH) + 1);
+  zero_blocks = 1'b1;
+  first_zero_slot = next_slot;
+  wait_slot(first_zero_slot + NEAR_LATENCY);
+  accepts(16, 3);
+  wait_idle();
+  zero_blocks = 1'b0;
+  fill_mode = 1'b0;
+  check(slot_carried[first_zero_slot] && slot_carried[first_zero_slot-int'(PIPE_DEPTH)],
+        "no full crossing under the first zero-block crossing");
+  read_all();
+  end_case();
+endtask
+
 // a clearing write that meets an increment reads 1
 task automatic meet_counter(input logic [APB_ADDR_W-1:0] address);
   logic [31:0] data;
@@ -650,6 +674,7 @@ initial begin
   case_restart_drain();
   case_fast_accepts();
   case_lost_rows();
+  case_zero_words();
   case_register_meet();
   case_reset();
   case_short_reset();
