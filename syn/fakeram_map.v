@@ -98,6 +98,37 @@ module \$__IL_FAKERAM7_256X34_ (
 
 endmodule
 
+module \$__IL_FAKERAM7_2048X39_ (
+    input         PORT_A_CLK,
+    input         PORT_A_RD_EN,
+    input         PORT_A_WR_EN,
+    input  [10:0] PORT_A_ADDR,
+    input  [38:0] PORT_A_WR_DATA,
+    output [38:0] PORT_A_RD_DATA
+);
+
+  wire [38:0] macro_data;
+
+  fakeram7_2048x39 _TECHMAP_REPLACE_ (
+      .clk    (PORT_A_CLK),
+      .ce_in  (PORT_A_RD_EN | PORT_A_WR_EN),
+      .we_in  (PORT_A_WR_EN),
+      .addr_in(PORT_A_ADDR),
+      .wd_in  (PORT_A_WR_DATA),
+      .rd_out (macro_data)
+  );
+
+  il_fakeram_port #(
+      .WIDTH(39)
+  ) port (
+      .clk        (PORT_A_CLK),
+      .read_enable(PORT_A_RD_EN),
+      .macro_data (macro_data),
+      .read_data  (PORT_A_RD_DATA)
+  );
+
+endmodule
+
 // The register file is read on a clock gated by the read enable, so that its
 // read data holds between reads as the port requires. Its behaviour on a read
 // clock without ren_in is not given by the platform.

@@ -2,7 +2,7 @@ module il_ram_check_dut (
     input  logic         clk,
     input  logic         enable,
     input  logic         write_enable,
-    input  logic [  8:0] address,
+    input  logic [ 10:0] address,
     input  logic [255:0] write_data,
     input  logic         file_write_enable,
     input  logic [  7:0] file_write_row,
@@ -10,6 +10,7 @@ module il_ram_check_dut (
     input  logic [  7:0] file_read_row,
     output logic [255:0] main_data,
     output logic [ 33:0] side_data,
+    output logic [ 37:0] deep_data,
     output logic [127:0] file_data
 );
 
@@ -21,7 +22,7 @@ module il_ram_check_dut (
       .rst         (1'b0),
       .enable      (enable),
       .write_enable(write_enable),
-      .address     (address),
+      .address     (address[8:0]),
       .write_data  (write_data),
       .read_data   (main_data)
   );
@@ -37,6 +38,20 @@ module il_ram_check_dut (
       .address     (address[7:0]),
       .write_data  (write_data[33:0]),
       .read_data   (side_data)
+  );
+
+  // the shape of the pipeline side array
+  il_ram_1p #(
+      .WIDTH(38),
+      .DEPTH(2048)
+  ) u_deep (
+      .clk         (clk),
+      .rst         (1'b0),
+      .enable      (enable),
+      .write_enable(write_enable),
+      .address     (address),
+      .write_data  (write_data[71:34]),
+      .read_data   (deep_data)
   );
 
   // the shape of the spy buffer, two register files deep

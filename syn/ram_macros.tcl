@@ -15,8 +15,8 @@ proc selection_pattern {path} {
   return [string map {[ ? ] ?} $path]
 }
 
-# Arrays above the flow limit go to the fakeram macros, 34 bits or less to the
-# side-row macro. An array with separate read and write addresses is left by
+# Arrays above the flow limit go to the fakeram macros. Up to 34 bits and 256
+# words they take the side-row macro, up to 39 bits the deep side macro. An array with separate read and write addresses is left by
 # the one-port macros and goes to the register file instead. An array that no
 # macro can take stays in flip-flops and is listed as over_limit in the report.
 proc map_ram_macros {report} {
@@ -31,8 +31,10 @@ proc map_ram_macros {report} {
       lappend memories [list $module $cell $depth $width flops]
       continue
     }
-    if {$width <= 34} {
+    if {$width <= 34 && $depth <= 256} {
       memory_libmap -lib $library -D SIDE_ROW [selection_pattern $path]
+    } elseif {$width <= 39} {
+      memory_libmap -lib $library -D SIDE_ARRAY [selection_pattern $path]
     } else {
       memory_libmap -lib $library [selection_pattern $path]
     }

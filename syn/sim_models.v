@@ -66,6 +66,35 @@ module fakeram7_256x34 (
 
 endmodule
 
+module fakeram7_2048x39 (
+    output reg [38:0] rd_out,
+    input      [10:0] addr_in,
+    input             we_in,
+    input      [38:0] wd_in,
+    input             clk,
+    input             ce_in
+);
+
+  reg [38:0] mem[2048];
+
+`ifdef GATE_RANDOM_START
+  initial begin
+    `GATE_RANDOM_START.random_start(rd_out);
+    for (int word = 0; word < 2048; word++) mem[word] = `GATE_RANDOM_START.start_value();
+  end
+`endif
+
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) mem[addr_in] <= wd_in;
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule
+
 module fakeregfile_128x64 (
     output reg [63:0] rdata_out,
     input      [ 6:0] raddr_in,

@@ -86,7 +86,8 @@ for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_21112
 done
 dff_lib=$nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 std_libs+=("$dff_lib")
-macro_libs=("$nldm/fakeram7_256x256.lib" "$nldm/fakeram7_256x34.lib" "$nldm/fakeregfile_128x64.lib")
+macro_libs=("$nldm/fakeram7_256x256.lib" "$nldm/fakeram7_256x34.lib" "$nldm/fakeram7_2048x39.lib"
+  "$nldm/fakeregfile_128x64.lib")
 for lib in "$dff_lib" "${macro_libs[@]}"; do
   [ -f "$lib" ] || fail "$lib not found"
 done
@@ -101,7 +102,7 @@ mkdir -p "$ram_out"
 rm -f "$ram_out"/{mapped.v,memories.txt,sim,run.log}
 RAM_CHECK_OUT=$ram_out yosys -q -l "$ram_out/yosys.log" -c syn/ram_check.tcl >/dev/null 2>&1 ||
   fail "RAM mapping for the check failed, see $ram_out/yosys.log"
-[ "$(grep -c ' macro$' "$ram_out/memories.txt")" -eq 3 ] ||
+[ "$(grep -c ' macro$' "$ram_out/memories.txt")" -eq 4 ] ||
   fail "the RAM check arrays were not mapped to macros, see $ram_out/memories.txt"
 iverilog -g2012 -o "$ram_out/sim" syn/ram_check_tb.sv syn/sim_models.v "$ram_out/mapped.v" syn/ram_check_dut.sv \
   rtl/lib/il_clock_gate.sv rtl/lib/il_ram_1p.sv rtl/lib/il_ram_1r1w.sv >"$ram_out/build.log" 2>&1 || fail "RAM check build failed, see $ram_out/build.log"
