@@ -31,7 +31,9 @@ the specification, section "Readout".
    * - ``il_ro_buf_regs``
      - readout registers and interrupt causes
    * - ``il_ro_buf_chk``
-     - bound checker
+     - bound checker of the unit
+   * - ``il_ro_buf_pipe_chk``
+     - bound checker of the zero flags
 
 Pipeline
 --------
@@ -56,14 +58,44 @@ full slot index, with the slot index in the side row of row 3.
    * - 135:120
      - slot index
 
-Rows are grouped into banks of 256 rows, each one ``il_ram_1p`` of 1024 bits
-(four 256 by 256 macros) beside one of 34 bits. The full build has eight banks,
-the reduced build one bank of 16 rows. A crossing lies in one bank, and only the
-bank of an access has its enable high.
+The code bits of a row are split into words of 16 towers (256 bits), four in
+the full build. A row of fewer than 16 towers is a single word, which is one
+tower in the reduced build and four towers at the layout size with a halo of
+one. Rows are grouped into banks of 256 rows, and every word of a bank is an
+``il_ram_1p`` of its own with its own enable, mapped to one 256 by 256 macro.
+The full build has eight banks and 32 code arrays, the reduced build one bank
+of 16 rows. A crossing lies in one bank, and only arrays of that bank are
+accessed.
+
+Every row also has a side word, which holds its 34 side bits and one zero flag
+per code word (38 bits in the full build). The side words of all rows are kept
+in one ``il_ram_1p`` of ``4 * PIPE_DEPTH`` words (2048 by 38, one
+``fakeram7_2048x39`` macro), which is accessed in every pipeline write and
+read cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of a side word
+     - Content
+   * - 33:0
+     - side bits 34q + 33 to 34q of the crossing, for row q
+   * - 34 + w
+     - zero flag of code word w (towers 64q + 16w to 64q + 16w + 15)
+
+A row write always writes the side word and writes only the code words that
+hold at least one nonzero tower. The flag of every other word is set. A read
+accesses every code word of the bank together with the side word, and a word
+whose flag is set reads as zero, so the data that an older crossing left in a
+word that was not written never reaches the copy engine. At low occupancy most
+code words of a row are not written.
 
 A tower-index row needs every core column, so the column stream is first
 collected in a staging register of 256 codes. Each code register loads only
-with its own column group, and the side bits load with the first core column.
+with its own column group, and only when its new or its held code is nonzero,
+so a quiet tower holds still. The code registers are reset, because a tower
+that is zero in every crossing never loads and would otherwise keep its start
+value. The side bits load with the first core column.
 The four rows are written in the four cycles after the last core column (group
 6 in the full build, group 1 in the reduced build), which ends before the first
 core column of the next crossing reloads the staging register and well before
@@ -220,6 +252,10 @@ of 197 clock gates.
 
 Checks
 ------
+
+``il_ro_buf_pipe_chk`` is bound into every pipeline. It checks that the zero
+flags written with a row match its code words and that a flagged word is read
+as zero.
 
 ``il_ro_buf_chk`` is bound into every instance. It checks the stream hold and
 reset rules, the bounds of both queues, of the occupancy and of the copied
