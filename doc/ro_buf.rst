@@ -247,8 +247,8 @@ its four flip-flops stay without a gate. Groups of fewer than eight
 flip-flops with no partner on their enable keep the enable multiplexer: the
 sequencer states, the row and crossing counters of ``il_ro_buf_copy`` and
 ``il_ro_buf_load``, ``available``, ``release_size_q`` and the single-bit flags.
-``make synth BLOCK=il_ro_buf`` puts 34,132 of the 34,196 flip-flops behind one
-of 197 clock gates.
+``make synth BLOCK=il_ro_buf`` puts 33,915 of the 33,979 flip-flops behind one
+of 465 clock gates.
 
 Checks
 ------
