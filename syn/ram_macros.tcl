@@ -16,9 +16,10 @@ proc selection_pattern {path} {
 }
 
 # Arrays above the flow limit go to the fakeram macros. Up to 34 bits and 256
-# words they take the side-row macro, up to 39 bits the deep side macro. An array with separate read and write addresses is left by
-# the one-port macros and goes to the register file instead. An array that no
-# macro can take stays in flip-flops and is listed as over_limit in the report.
+# words they take the side-row macro, up to 39 bits the deep side macro. An
+# array with separate read and write addresses is left by the one-port macros
+# and goes to the register file instead. An array that no macro can take stays
+# in flip-flops and is listed as over_limit in the report.
 proc map_ram_macros {report} {
   set library $::ram_macro_dir/fakeram.txt
   set memories {}
