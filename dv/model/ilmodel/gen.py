@@ -15,6 +15,7 @@ from .gen_power import power_tests
 from .gen_monitor import MONITOR_TESTS
 from .gen_readout import READOUT_TESTS
 from .gen_soak import SOAK_TESTS
+from .gen_sparse import SPARSE_TESTS
 from .gen_trigger import TRIGGER_TESTS
 from .stim import Frame, parse
 
@@ -982,6 +983,7 @@ TESTS.update(MONITOR_TESTS)
 TESTS.update(TRIGGER_TESTS)
 TESTS.update(power_tests(menu_settings))
 TESTS.update(SOAK_TESTS)
+TESTS.update(SPARSE_TESTS)
 
 
 def main(argv=None):

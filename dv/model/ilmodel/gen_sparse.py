@@ -1,0 +1,360 @@
+import numpy as np
+
+from . import geometry as geo
+from . import regs
+from . import traffic
+from .case import Case
+from .chip import ModelError
+from .gen_readout import ReadoutCase, full_core, readout_value
+from .readout import Ready
+
+SPARSE_TESTS = {}
+
+ACCEPT = 4
+DENSE, SPARSE, EMPTY = "dense", "sparse", "empty"
+
+# The model takes every accept as kept with a sink that is always ready, so the accepts are
+# placed for a sink that takes one beat in two cycles and starts an event 64 cycles after its
+# accept, with this many crossings of the derandomizer left free.
+DRAIN_CYCLES = 2
+COPY_CYCLES = 64
+SPARE_CROSSINGS = 8
+
+
+def test(function):
+    SPARSE_TESTS[function.__name__] = function
+    return function
+
+
+def core_position(tower):
+    return geo.HALO + tower // geo.CORE, geo.HALO + tower % geo.CORE
+
+
+def block_of(row, column):
+    return (row - geo.HALO) // 4, (column - geo.HALO) // 4
+
+
+def nonzero_code(rng):
+    """A raw code with EM only, HAD only or both, so that neither byte alone marks a tower."""
+    em, had = int(rng.integers(1, 256)), int(rng.integers(1, 256))
+    return traffic.tower(*((em, 0), (0, had), (em, had))[int(rng.integers(3))])
+
+
+def dense(rng):
+    from . import gen
+    return full_core(rng, gen.moderate(rng))
+
+
+def sparse(rng, avoid=None):
+    """A few nonzero core towers on rows, columns and 4 by 4 blocks that `avoid` does not hold,
+    sometimes a halo tower beside them. Returns the grid and the rows, columns and blocks used."""
+    used = {"rows": set(), "columns": set(), "blocks": set()}
+    avoid = avoid or used
+    raw = traffic.empty()
+    wanted = int(rng.integers(1, 5)) if geo.CORE > 2 else 1
+    for tower in rng.permutation(geo.CORE * geo.CORE):
+        if len(used["rows"]) == wanted:
+            break
+        row, column = core_position(int(tower))
+        block = block_of(row, column)
+        taken = [(row, "rows"), (column, "columns"), (block, "blocks")]
+        if geo.CORE > 2 and any(key in avoid[name] or key in used[name] for key, name in taken):
+            continue
+        if geo.CORE <= 2 and row in avoid["rows"] and column in avoid["columns"]:
+            continue
+        raw[row, column] = nonzero_code(rng)
+        for key, name in taken:
+            used[name].add(key)
+    if rng.random() < 0.3:
+        raw[int(rng.integers(0, geo.HALO)), int(rng.integers(0, geo.COLS))] = nonzero_code(rng)
+    return raw, used
+
+
+def record_beats(raw):
+    core = raw[geo.HALO:geo.HALO + geo.CORE, geo.HALO:geo.HALO + geo.CORE]
+    return 7 + -(-int(np.count_nonzero(core)) // 4)
+
+
+def stale_kinds(rng, count, depth):
+    """Crossing kinds by slot: dense, sparse and empty at random in the first pipeline depth,
+    later each against the crossing one depth earlier on its row."""
+    kinds = []
+    for number in range(count):
+        if number < depth:
+            kinds.append(str(rng.choice([DENSE, SPARSE, EMPTY], p=[0.6, 0.25, 0.15])))
+        elif kinds[number - depth] == DENSE:
+            kinds.append(SPARSE if rng.random() < 0.65 else EMPTY)
+        else:
+            kinds.append(DENSE if rng.random() < 0.5 else SPARSE)
+    return kinds
+
+
+def check_margin(case):
+    """The accepts of the model against the slow sink of the placement."""
+    capacity = 4 * geo.DERAND_EVENTS
+    held = []
+    sink = 0
+    for event in case.readout.events:
+        if event.dropped or event.error:
+            raise ModelError(f"{case.name}: accept {event.number} is dropped or in error")
+        occupancy = sum(size for end, size in held if end > event.cycle)
+        if occupancy + event.window > capacity:
+            raise ModelError(f"{case.name}: the accept at cycle {event.cycle} would not fit "
+                             f"beside {occupancy} crossings with a slow sink")
+        start = max(sink, event.cycle + COPY_CYCLES)
+        sink = start + DRAIN_CYCLES * len(event.beats)
+        held.append((sink, event.window))
+
+
+@test
+def readout_stale():
+    from . import gen
+
+    depth = geo.PIPE_DEPTH
+    full = geo.CURRENT is geo.FULL
+    latency = 8 if full else 4
+    count = 2 * depth + 96 if full else 240
+    windows = (1, 2, 3) if full else (1,)
+    case = ReadoutCase("readout_stale", 112, Ready("always", 0, 0))
+    rng = case.rng
+    settings = gen.menu_settings(rng)
+    settings[regs.READOUT] = readout_value(latency, windows[0])
+    case.start(settings)
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+
+    # crossings first, each sparse one on other rows, columns and blocks than a sparse one a
+    # pipeline depth earlier
+    kinds = stale_kinds(rng, count, depth)
+    grids, used = [], []
+    for number, kind in enumerate(kinds):
+        before = used[number - depth] if number >= depth else None
+        raw, places = sparse(rng, before) if kind == SPARSE else (None, None)
+        if kind == DENSE:
+            raw = dense(rng)
+        elif kind == EMPTY:
+            raw = traffic.empty()
+        grids.append(raw)
+        used.append(places)
+
+    # W steps through 1, 2 and 3 by commits every 48 slots, in force from the slot after the
+    # resync
+    commits = {block: windows[(index + 1) % len(windows)]
+               for index, block in enumerate(range(40, count - 8, 48))} if full else {}
+    window_at = []
+    window, pending = windows[0], {}
+    for number in range(count):
+        window_at.append(window)
+        if number in commits:
+            pending[number + 2] = commits[number]
+        if number in pending:
+            window = pending.pop(number)
+
+    # accepts at least three slots apart, on windows that read a crossing whose row held
+    # another kind one depth earlier or a sparse one, and on the others every 20 slots
+    def interesting(slot):
+        return slot >= depth and (kinds[slot] != kinds[slot - depth] or kinds[slot] == SPARSE)
+
+    accepts, held, sink, last = {}, [], 0, -3
+    for number in range(latency, count - 1):
+        size = window_at[number]
+        slots = range(number - latency, number - latency + size)
+        if number - last < 3 or not (any(map(interesting, slots)) or number - last >= 20):
+            continue
+        cycle = 9 * number
+        occupancy = sum(crossings for end, crossings in held if end > cycle)
+        if occupancy + size > 4 * geo.DERAND_EVENTS - SPARE_CROSSINGS:
+            continue
+        beats = 1 + sum(record_beats(grids[slot]) for slot in slots)
+        sink = max(sink, cycle + COPY_CYCLES) + DRAIN_CYCLES * beats
+        held.append((sink, size))
+        accepts[number] = size
+        last = number
+
+    for number, raw in enumerate(grids[:-1]):
+        fc = (1 if number == 0 else 0) | (ACCEPT if number in accepts else 0)
+        fc |= 2 if number - 2 in commits else 0
+        slot = case.slot(raw, fc=fc, comment=kinds[number])
+        if number in commits:
+            case.commit_window(slot, latency, commits[number])
+    read = [slot for number in accepts
+            for slot in range(number - latency, number - latency + accepts[number])]
+    pairs = {}
+    for slot in read:
+        if slot >= depth:
+            pair = f"{kinds[slot]} after {kinds[slot - depth]}"
+            pairs[pair] = pairs.get(pair, 0) + 1
+    case.notes.append(f"{count} crossings, L {latency}, W {' '.join(map(str, windows))}, "
+                      f"{len(accepts)} accepts reading {len(read)} crossings, one pipeline "
+                      "depth apart: " + ", ".join(f"{pairs[pair]} {pair}"
+                                                  for pair in sorted(pairs)))
+    case.close(grids[-1], accepts=list(accepts.values()))
+    case.run()
+    check_margin(case)
+    return case
+
+
+def single(row, column, code):
+    raw = traffic.empty()
+    raw[row, column] = code
+    return raw
+
+
+def on_link(rng, link):
+    """Nonzero towers on the payload words of one link and nowhere else."""
+    raw = traffic.empty()
+    for word in range(1, geo.PAYLOAD_WORDS + 1):
+        column = geo.link_column(link, word)
+        if column < geo.COLS:
+            for row in geo.link_rows(link):
+                raw[row, column] = nonzero_code(rng)
+    return raw
+
+
+def lone_jet(rng):
+    """A hadronic super-tower at a jet position, above the seed and never an e/γ candidate."""
+    low, high = geo.HALO // 2, (geo.ROWS - geo.HALO) // 2
+    i, j = int(rng.integers(low, high)), int(rng.integers(low, high))
+    raw = traffic.empty()
+    for row in (2 * i, 2 * i + 1):
+        for column in (2 * j, 2 * j + 1):
+            raw[row, column] = traffic.tower(0, traffic.code(float(rng.uniform(30, 90))))
+    return raw
+
+
+@test
+def sparse_crossings():
+    from . import gen
+
+    case = Case("sparse", 113)
+    rng = case.rng
+    case.start(gen.menu_settings(rng))
+    case.skew = gen.spread_skews(rng)
+    intents = {}
+
+    def crossing(raw, fc=0, comment="", eg=None, jets=None):
+        slot = case.slot(raw, fc=fc, comment=comment)
+        if eg is not None:
+            intents[len(case.stim.blocks()) - 1] = (eg, jets, comment)
+        return slot
+
+    def empties(count, comment="empty"):
+        for _ in range(count):
+            crossing(traffic.empty(), comment=comment)
+
+    codes = [0x0001, 0x0100, traffic.tower(traffic.code(30)), traffic.tower(traffic.code(120), 3),
+             traffic.tower(0, traffic.code(200)), 0x00FF, 0xFF00]
+    crossing(dense(rng), fc=1, comment="crossing-zero, dense")
+
+    # one tower in every column and both halves of every payload word, after a dense crossing,
+    # and no tower at all every fourth time
+    for number, (column, parity) in enumerate((column, parity) for column in range(geo.COLS)
+                                              for parity in (0, 1)):
+        row = 2 * int(rng.integers(0, geo.ROWS // 2)) + parity
+        crossing(dense(rng), comment="dense")
+        crossing(single(row, column, codes[number % len(codes)]),
+                 comment=f"one tower at row {row} column {column}")
+        if number % 4 == 3:
+            crossing(dense(rng), comment="dense")
+            crossing(traffic.empty(), comment="empty")
+
+    # core edge and the halo rows and columns beside it
+    edges = (geo.HALO - 1, geo.HALO, geo.ROWS - geo.HALO - 1, geo.ROWS - geo.HALO)
+    for number, (first, second) in enumerate((first, second) for first in edges
+                                             for second in edges):
+        crossing(dense(rng), comment="dense")
+        crossing(single(first, second, codes[number % len(codes)]),
+                 comment=f"one tower at row {first} column {second}")
+
+    # runs of empty crossings, a saturated layer after each
+    middle = geo.HALO + geo.CORE // 2
+    for run, (row, column, code) in ((3, (middle, middle, 0x00FF)),
+                                     (8, (geo.HALO, geo.COLS - geo.HALO - 1, 0xFF00)),
+                                     (20, (middle - 1, geo.HALO, 0xFFFF)),
+                                     (5, (0, middle, 0x00FF))):
+        crossing(dense(rng), comment="dense")
+        empties(run)
+        crossing(single(row, column, code), comment=f"saturated {code:04x} at row {row} "
+                 f"column {column}")
+        empties(2)
+
+    # one e/γ candidate alone and one jet alone, after empty and after dense crossings, the
+    # candidate of class 2, below the jet seed and inside the planes of both builds
+    for before in ("empty", "dense"):
+        for _ in range(3):
+            crossing(traffic.empty() if before == "empty" else dense(rng), comment=before)
+            row = int(rng.integers(geo.HALO, geo.ROWS - geo.HALO))
+            column = int(rng.integers(geo.HALO, geo.COLS - geo.HALO))
+            code = traffic.tower(traffic.code(float(rng.uniform(17, 27))))
+            crossing(single(row, column, code), comment=f"one e/γ candidate after {before}",
+                     eg=1, jets=0)
+            crossing(traffic.empty() if before == "empty" else dense(rng), comment=before)
+            crossing(lone_jet(rng), comment=f"one jet after {before}", eg=0, jets=1)
+    empties(2)
+
+    # a link mask committed between a dense and an empty crossing, the masked link carrying
+    # towers on otherwise empty crossings
+    masked = geo.LINKS_PER_COLUMN // 2
+    bad = masked + 1
+    slot = crossing(dense(rng), comment="dense")
+    case.apb_write(slot, 1, regs.link_mask(0), 1 << masked, err=0)
+    case.apb_write(slot, 3, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
+    crossing(dense(rng), comment="dense")
+    crossing(dense(rng), fc=2, comment="dense, resync commits the link mask")
+    for _ in range(3):
+        crossing(on_link(rng, masked), comment=f"towers on masked link {masked} only")
+    empties(2)
+
+    # a bad link on otherwise empty crossings: CRC error, crossing mismatch, then down
+    slot = crossing(traffic.empty(), comment=f"CRC error on link {bad}")
+    case.frame(slot, bad).crcxor = 0x1021
+    empties(1)
+    slot = crossing(traffic.empty(), comment=f"crossing mismatch on link {bad}")
+    case.frame(slot, bad).bcid ^= 4
+    empties(1)
+    slot = crossing(traffic.empty(), comment=f"link {bad} breaks")
+    case.frame(slot, bad).gaps = (3,)
+    for _ in range(3):
+        slot = crossing(traffic.empty(), comment=f"link {bad} down")
+    crossing(traffic.empty(), fc=1, comment="crossing-zero, link realigns")
+    empties(2)
+
+    # the mask cleared and thresholds changed by a commit between an empty and a dense crossing,
+    # then the masked link down until the next crossing-zero
+    slot = crossing(traffic.empty(), comment="empty")
+    case.apb_write(slot, 1, regs.link_mask(0), 0, err=0)
+    case.apb_write(slot, 3, regs.JET_SEED, 25, err=0)
+    case.apb_write(slot, 5, regs.SUM_THRESHOLD, 0, err=0)
+    case.apb_write(slot, 7, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
+    empties(1)
+    crossing(traffic.empty(), fc=2, comment="empty, resync commits")
+    crossing(dense(rng), comment="dense")
+    empties(3)
+    crossing(dense(rng), fc=1, comment="crossing-zero, dense, link realigns")
+    crossing(single(middle, middle, 0x0001), comment="one small tower")
+
+    # a commit between a dense and an empty crossing, the menu back
+    slot = crossing(dense(rng), comment="dense")
+    case.apb_write(slot, 1, regs.JET_SEED, 40, err=0)
+    case.apb_write(slot, 3, regs.SUM_THRESHOLD, 3, err=0)
+    case.apb_write(slot, 5, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
+    for _ in range(8):
+        crossing(dense(rng), comment="dense")
+    crossing(dense(rng), fc=2, comment="dense, resync commits")
+    empties(4)
+    crossing(dense(rng), comment="dense")
+    crossing(lone_jet(rng), comment="one jet", eg=0, jets=1)
+    case.finish(traffic.empty())
+
+    case.run()
+    found = {crossing.block: crossing.physics for crossing in case.model.crossings}
+    for block, (eg, jets, comment) in intents.items():
+        physics = found[block]
+        if len(physics.eg_objects) != eg or len(physics.jets) != jets:
+            raise ModelError(f"sparse: block {block} ({comment}) gives "
+                             f"{len(physics.eg_objects)} e/γ objects and {len(physics.jets)} jets")
+    case.notes.append(f"{len(found)} crossings, {len(intents)} with one e/γ candidate or one jet "
+                      "alone, checked in the model before the case was written")
+    return case
+
+
+SPARSE_TESTS["sparse"] = SPARSE_TESTS.pop("sparse_crossings")
