@@ -170,10 +170,21 @@ def readout_stale():
         accepts[number] = size
         last = number
 
+    # a CRC error on the link of one tower of some sparse crossings after dense ones, whose
+    # towers must then be stored as 0
+    errors = {}
+    for number in range(depth, count):
+        if kinds[number] == SPARSE and kinds[number - depth] == DENSE and rng.random() < 0.25:
+            core = grids[number][geo.HALO:geo.HALO + geo.CORE, geo.HALO:geo.HALO + geo.CORE]
+            row, column = np.argwhere(core)[0] + geo.HALO
+            errors[number] = int(geo.TOWER_LINK[row, column])
+
     for number, raw in enumerate(grids[:-1]):
         fc = (1 if number == 0 else 0) | (ACCEPT if number in accepts else 0)
         fc |= 2 if number - 2 in commits else 0
         slot = case.slot(raw, fc=fc, comment=kinds[number])
+        if number in errors:
+            case.frame(slot, errors[number]).crcxor = 0x1021
         if number in commits:
             case.commit_window(slot, latency, commits[number])
     read = [slot for number in accepts
@@ -186,7 +197,8 @@ def readout_stale():
     case.notes.append(f"{count} crossings, L {latency}, W {' '.join(map(str, windows))}, "
                       f"{len(accepts)} accepts reading {len(read)} crossings, one pipeline "
                       "depth apart: " + ", ".join(f"{pairs[pair]} {pair}"
-                                                  for pair in sorted(pairs)))
+                                                  for pair in sorted(pairs))
+                      + f", {sum(1 for slot in read if slot in errors)} read with a CRC error")
     case.close(grids[-1], accepts=list(accepts.values()))
     case.run()
     check_margin(case)
