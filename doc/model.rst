@@ -67,6 +67,9 @@ records.
      - the readout tests, registered in the test table of ``gen.py``
    * - ``gen_soak.py``
      - the soak tests, registered in the test table of ``gen.py``
+   * - ``gen_sparse.py``
+     - ``readout_stale`` and ``sparse``, registered in the test table of
+       ``gen.py``
    * - ``gen_power.py``
      - ``power_low`` and ``power_full`` of ``make power``, registered in the
        test table of ``gen.py``
@@ -459,6 +462,10 @@ Top-level tests
    * - ``soak``, ``soak_short``
      - a working day of traffic shifts, retunes, link faults, accepts,
        monitoring and a restart, listed with the testbench tests
+   * - ``readout_stale``, ``sparse``
+     - dense crossings followed by sparse and empty ones, in the readout one
+       pipeline depth later and on the trigger path, listed with the
+       testbench tests
 
 Every test ends with ``CTRL.RESTART`` and six drain slots, so that the slot has
 stopped before the final idle cycles and every crossing has its slot block.

@@ -550,6 +550,20 @@ with the same name.
        winning plane, once more in the decoy
      - every frame exact, so each region takes the cluster ET and saturation
        flag of its assigning template
+   * - ``sparse``
+     - dense crossings, with every core tower nonzero, each followed by a
+       crossing with one tower or none: one tower in every column at both
+       row positions of a payload word, on the core edge and in the halo
+       beside it. Runs of 3, 5, 8 and 20 empty crossings, each followed by a
+       crossing with one saturated layer (0xFF). One e/γ candidate below the
+       jet seed alone and one hadronic jet alone, after empty and after dense
+       crossings. A link mask committed by a resync in a dense crossing, with
+       towers on the masked link only, a CRC error, a crossing mismatch and a
+       broken frame on otherwise empty crossings, and commits of the mask and
+       of ``JET_SEED`` and ``SUM_THRESHOLD`` between dense and empty
+       crossings. 276 crossings
+     - every frame exact, latency 54. The generator checks in the model that
+       each lone candidate and jet crossing gives exactly one object
    * - ``readout``
      - crossings from a library of 512 physics crossings at skews 0 to 8, a
        crossing-zero every 3,564 crossings, accepts from a geometric
@@ -630,6 +644,22 @@ with the same name.
        every crossing, then half of the links on test pulses with a masked
        and a silent link
      - every event and record equal to the model
+   * - ``readout_stale``
+     - 1,120 crossings, each dense (every core tower nonzero), sparse (one to
+       four nonzero towers on rows, columns and 4 by 4 blocks other than
+       those of a sparse crossing one pipeline depth earlier, EM only, HAD
+       only or both) or empty. A crossing one pipeline depth after a dense
+       one is sparse or empty, and one after a sparse or empty crossing is
+       dense or sparse. A quarter of the sparse crossings after a dense one
+       have a CRC error on the link of one of their towers. L 8, W stepping
+       through 1, 2 and 3 by commits every 48 slots, 111 accepts at least
+       three slots apart reading 208 crossings (89 sparse or empty after a
+       dense crossing, 34 dense after a sparse or empty one), ``always``
+       ready. The accepts are placed so that the derandomizer keeps eight
+       crossings free with a sink that takes one beat in two cycles
+     - every event and record equal to the model, so no bitmap bit or code
+       of the crossing written one pipeline depth earlier shows, every frame
+       exact
    * - ``monitor_meet``
      - clearing writes swept one cycle at a time across the steps of the
        link, rate and self-check counters and ``SELFCHECK_STATUS``, a
@@ -828,6 +858,16 @@ name written with ``--geometry reduced``.
    * - ``soak``, ``soak_short``
      - the full-build days at reduced size, with L 4 and W 1, and W 2 with
        every window in error after a quarter of the ``READOUT`` retunes
+     - as in the full build
+   * - ``readout_stale``
+     - 240 crossings with the pipeline depth of four, L 4 and W 1, 77 accepts
+       (18 reading a sparse and 8 an empty crossing four slots after a dense
+       one, 25 a dense crossing after a sparse or empty one). The core of four
+       towers has one nonzero tower in a sparse crossing, another than that
+       of a sparse crossing four slots earlier
+     - as in the full build
+   * - ``sparse``
+     - the full-build case on the 6 by 6 grid, 186 crossings
      - as in the full build
 
 Cluster ET priority

@@ -45,7 +45,7 @@ def dense(rng):
     return full_core(rng, gen.moderate(rng))
 
 
-def sparse(rng, avoid=None):
+def sparse_grid(rng, avoid=None):
     """A few nonzero core towers on rows, columns and 4 by 4 blocks that `avoid` does not hold,
     sometimes a halo tower beside them. Returns the grid and the rows, columns and blocks used."""
     used = {"rows": set(), "columns": set(), "blocks": set()}
@@ -128,7 +128,7 @@ def readout_stale():
     grids, used = [], []
     for number, kind in enumerate(kinds):
         before = used[number - depth] if number >= depth else None
-        raw, places = sparse(rng, before) if kind == SPARSE else (None, None)
+        raw, places = sparse_grid(rng, before) if kind == SPARSE else (None, None)
         if kind == DENSE:
             raw = dense(rng)
         elif kind == EMPTY:
@@ -234,7 +234,7 @@ def lone_jet(rng):
 
 
 @test
-def sparse_crossings():
+def sparse():
     from . import gen
 
     case = Case("sparse", 113)
@@ -368,5 +368,3 @@ def sparse_crossings():
                       "alone, checked in the model before the case was written")
     return case
 
-
-SPARSE_TESTS["sparse"] = SPARSE_TESTS.pop("sparse_crossings")
