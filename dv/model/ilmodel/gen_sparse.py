@@ -367,4 +367,3 @@ def sparse():
     case.notes.append(f"{len(found)} crossings, {len(intents)} with one e/γ candidate or one jet "
                       "alone, checked in the model before the case was written")
     return case
-
