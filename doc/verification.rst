@@ -652,9 +652,9 @@ with the same name.
        one is sparse or empty, and one after a sparse or empty crossing is
        dense or sparse. A quarter of the sparse crossings after a dense one
        have a CRC error on the link of one of their towers. L 8, W stepping
-       through 1, 2 and 3 by commits every 48 slots, 111 accepts at least
-       three slots apart reading 208 crossings (89 sparse or empty after a
-       dense crossing, 34 dense after a sparse or empty one), ``always``
+       through 1, 2 and 3 by commits every 48 slots, 108 accepts at least
+       three slots apart reading 209 crossings (84 sparse or empty after a
+       dense crossing, 36 dense after a sparse or empty one), ``always``
        ready. The accepts are placed so that the derandomizer keeps eight
        crossings free with a sink that takes one beat in two cycles
      - every event and record equal to the model, so no bitmap bit or code
@@ -861,8 +861,8 @@ name written with ``--geometry reduced``.
      - as in the full build
    * - ``readout_stale``
      - 240 crossings with the pipeline depth of four, L 4 and W 1, 77 accepts
-       (18 reading a sparse and 8 an empty crossing four slots after a dense
-       one, 25 a dense crossing after a sparse or empty one). The core of four
+       (19 reading a sparse and 8 an empty crossing four slots after a dense
+       one, 23 a dense crossing after a sparse or empty one). The core of four
        towers has one nonzero tower in a sparse crossing, another than that
        of a sparse crossing four slots earlier
      - as in the full build

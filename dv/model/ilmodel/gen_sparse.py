@@ -5,12 +5,11 @@ from . import regs
 from . import traffic
 from .case import Case
 from .chip import ModelError
-from .gen_readout import ReadoutCase, full_core, readout_value
+from .gen_readout import ACCEPT, ReadoutCase, full_core, readout_value
 from .readout import Ready
 
 SPARSE_TESTS = {}
 
-ACCEPT = 4
 DENSE, SPARSE, EMPTY = "dense", "sparse", "empty"
 
 # The model takes every accept as kept with a sink that is always ready, so the accepts are
@@ -75,20 +74,6 @@ def record_beats(raw):
     return 7 + -(-int(np.count_nonzero(core)) // 4)
 
 
-def stale_kinds(rng, count, depth):
-    """Crossing kinds by slot: dense, sparse and empty at random in the first pipeline depth,
-    later each against the crossing one depth earlier on its row."""
-    kinds = []
-    for number in range(count):
-        if number < depth:
-            kinds.append(str(rng.choice([DENSE, SPARSE, EMPTY], p=[0.6, 0.25, 0.15])))
-        elif kinds[number - depth] == DENSE:
-            kinds.append(SPARSE if rng.random() < 0.65 else EMPTY)
-        else:
-            kinds.append(DENSE if rng.random() < 0.5 else SPARSE)
-    return kinds
-
-
 def check_margin(case):
     """The accepts of the model against the slow sink of the placement."""
     capacity = 4 * geo.DERAND_EVENTS
@@ -106,6 +91,109 @@ def check_margin(case):
         held.append((sink, event.window))
 
 
+class StaleRun:
+    """Crossings of one run from a crossing-zero, each against the crossing last written on its
+    pipeline row, with W stepped by commits and accepts placed for the slow sink."""
+
+    def __init__(self, case, latency, windows, count, previous):
+        self.case = case
+        self.latency = latency
+        self.count = count
+        depth = geo.PIPE_DEPTH
+        rng = case.rng
+
+        # dense, sparse or empty, the kind chosen by the kind last written on the row, and a
+        # sparse crossing on other rows, columns and blocks than a sparse one before it
+        self.kinds, self.grids, self.used, self.prior = [], [], [], []
+        for number in range(count):
+            prior, avoid = (self.kinds[number - depth], self.used[number - depth]) \
+                if number >= depth else previous[number % depth]
+            if prior is None:
+                kind = str(rng.choice([DENSE, SPARSE, EMPTY], p=[0.6, 0.25, 0.15]))
+            elif prior == DENSE:
+                kind = SPARSE if rng.random() < 0.65 else EMPTY
+            else:
+                kind = DENSE if rng.random() < 0.5 else SPARSE
+            raw, places = sparse_grid(rng, avoid) if kind == SPARSE else (None, None)
+            if kind == DENSE:
+                raw = dense(rng)
+            elif kind == EMPTY:
+                raw = traffic.empty()
+            self.kinds.append(kind)
+            self.grids.append(raw)
+            self.used.append(places)
+            self.prior.append(prior)
+
+        # W steps every 48 slots, in force from the slot after the resync
+        self.commits = {block: windows[(index + 1) % len(windows)]
+                        for index, block in enumerate(range(40, count - 8, 48))
+                        if len(windows) > 1}
+        window_at, window, pending = [], windows[0], {}
+        for number in range(count):
+            window_at.append(window)
+            if number in self.commits:
+                pending[number + 2] = self.commits[number]
+            window = pending.pop(number, window)
+
+        # accepts at least three slots apart, on windows that read a crossing whose row held
+        # another kind before or that is sparse, and on the others every 20 slots
+        def interesting(slot):
+            return self.prior[slot] is not None and (self.kinds[slot] != self.prior[slot]
+                                                      or self.kinds[slot] == SPARSE)
+
+        self.accepts, held, sink, last = {}, [], 0, -3
+        for number in range(latency, count - 1):
+            size = window_at[number]
+            slots = range(number - latency, number - latency + size)
+            if number - last < 3 or not (any(map(interesting, slots)) or number - last >= 20):
+                continue
+            cycle = 9 * number
+            occupancy = sum(crossings for end, crossings in held if end > cycle)
+            if occupancy + size > 4 * geo.DERAND_EVENTS - SPARE_CROSSINGS:
+                continue
+            beats = 1 + sum(record_beats(self.grids[slot]) for slot in slots)
+            sink = max(sink, cycle + COPY_CYCLES) + DRAIN_CYCLES * beats
+            held.append((sink, size))
+            self.accepts[number] = size
+            last = number
+
+        # a CRC error on the link of one tower of some sparse crossings after dense ones, whose
+        # towers must then be stored as 0
+        self.errors = {}
+        for number in range(count):
+            if self.kinds[number] == SPARSE and self.prior[number] == DENSE \
+                    and rng.random() < 0.25:
+                core = self.grids[number][geo.HALO:geo.HALO + geo.CORE,
+                                          geo.HALO:geo.HALO + geo.CORE]
+                row, column = np.argwhere(core)[0] + geo.HALO
+                self.errors[number] = int(geo.TOWER_LINK[row, column])
+
+    def emit(self):
+        """Every crossing but the last, which the caller sends with the restart."""
+        case = self.case
+        for number, raw in enumerate(self.grids[:-1]):
+            fc = (1 if number == 0 else 0) | (ACCEPT if number in self.accepts else 0)
+            fc |= 2 if number - 2 in self.commits else 0
+            slot = case.slot(raw, fc=fc, comment=self.kinds[number])
+            if number in self.errors:
+                case.frame(slot, self.errors[number]).crcxor = 0x1021
+            if number in self.commits:
+                case.commit_window(slot, self.latency, self.commits[number])
+
+    def note(self, name):
+        read = [slot for number, size in self.accepts.items()
+                for slot in range(number - self.latency, number - self.latency + size)]
+        pairs = {}
+        for slot in read:
+            if self.prior[slot] is not None:
+                pair = f"{self.kinds[slot]} after {self.prior[slot]}"
+                pairs[pair] = pairs.get(pair, 0) + 1
+        return (f"{name}: {self.count} crossings, {len(self.accepts)} accepts reading "
+                f"{len(read)} crossings, against the crossing last written on the row: "
+                + ", ".join(f"{pairs[pair]} {pair}" for pair in sorted(pairs))
+                + f", {sum(1 for slot in read if slot in self.errors)} with a CRC error")
+
+
 @test
 def readout_stale():
     from . import gen
@@ -113,93 +201,18 @@ def readout_stale():
     depth = geo.PIPE_DEPTH
     full = geo.CURRENT is geo.FULL
     latency = 8 if full else 4
-    count = 2 * depth + 96 if full else 240
     windows = (1, 2, 3) if full else (1,)
+    count = 2 * depth + 96 if full else 240
     case = ReadoutCase("readout_stale", 112, Ready("always", 0, 0))
-    rng = case.rng
-    settings = gen.menu_settings(rng)
+    settings = gen.menu_settings(case.rng)
     settings[regs.READOUT] = readout_value(latency, windows[0])
     case.start(settings)
-    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
-
-    # crossings first, each sparse one on other rows, columns and blocks than a sparse one a
-    # pipeline depth earlier
-    kinds = stale_kinds(rng, count, depth)
-    grids, used = [], []
-    for number, kind in enumerate(kinds):
-        before = used[number - depth] if number >= depth else None
-        raw, places = sparse_grid(rng, before) if kind == SPARSE else (None, None)
-        if kind == DENSE:
-            raw = dense(rng)
-        elif kind == EMPTY:
-            raw = traffic.empty()
-        grids.append(raw)
-        used.append(places)
-
-    # W steps through 1, 2 and 3 by commits every 48 slots, in force from the slot after the
-    # resync
-    commits = {block: windows[(index + 1) % len(windows)]
-               for index, block in enumerate(range(40, count - 8, 48))} if full else {}
-    window_at = []
-    window, pending = windows[0], {}
-    for number in range(count):
-        window_at.append(window)
-        if number in commits:
-            pending[number + 2] = commits[number]
-        if number in pending:
-            window = pending.pop(number)
-
-    # accepts at least three slots apart, on windows that read a crossing whose row held
-    # another kind one depth earlier or a sparse one, and on the others every 20 slots
-    def interesting(slot):
-        return slot >= depth and (kinds[slot] != kinds[slot - depth] or kinds[slot] == SPARSE)
-
-    accepts, held, sink, last = {}, [], 0, -3
-    for number in range(latency, count - 1):
-        size = window_at[number]
-        slots = range(number - latency, number - latency + size)
-        if number - last < 3 or not (any(map(interesting, slots)) or number - last >= 20):
-            continue
-        cycle = 9 * number
-        occupancy = sum(crossings for end, crossings in held if end > cycle)
-        if occupancy + size > 4 * geo.DERAND_EVENTS - SPARE_CROSSINGS:
-            continue
-        beats = 1 + sum(record_beats(grids[slot]) for slot in slots)
-        sink = max(sink, cycle + COPY_CYCLES) + DRAIN_CYCLES * beats
-        held.append((sink, size))
-        accepts[number] = size
-        last = number
-
-    # a CRC error on the link of one tower of some sparse crossings after dense ones, whose
-    # towers must then be stored as 0
-    errors = {}
-    for number in range(depth, count):
-        if kinds[number] == SPARSE and kinds[number - depth] == DENSE and rng.random() < 0.25:
-            core = grids[number][geo.HALO:geo.HALO + geo.CORE, geo.HALO:geo.HALO + geo.CORE]
-            row, column = np.argwhere(core)[0] + geo.HALO
-            errors[number] = int(geo.TOWER_LINK[row, column])
-
-    for number, raw in enumerate(grids[:-1]):
-        fc = (1 if number == 0 else 0) | (ACCEPT if number in accepts else 0)
-        fc |= 2 if number - 2 in commits else 0
-        slot = case.slot(raw, fc=fc, comment=kinds[number])
-        if number in errors:
-            case.frame(slot, errors[number]).crcxor = 0x1021
-        if number in commits:
-            case.commit_window(slot, latency, commits[number])
-    read = [slot for number in accepts
-            for slot in range(number - latency, number - latency + accepts[number])]
-    pairs = {}
-    for slot in read:
-        if slot >= depth:
-            pair = f"{kinds[slot]} after {kinds[slot - depth]}"
-            pairs[pair] = pairs.get(pair, 0) + 1
-    case.notes.append(f"{count} crossings, L {latency}, W {' '.join(map(str, windows))}, "
-                      f"{len(accepts)} accepts reading {len(read)} crossings, one pipeline "
-                      "depth apart: " + ", ".join(f"{pairs[pair]} {pair}"
-                                                  for pair in sorted(pairs))
-                      + f", {sum(1 for slot in read if slot in errors)} read with a CRC error")
-    case.close(grids[-1], accepts=list(accepts.values()))
+    case.skew = case.rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    run = StaleRun(case, latency, windows, count, [(None, None)] * depth)
+    run.emit()
+    case.notes.append(f"L {latency}, W {' '.join(map(str, windows))}")
+    case.notes.append(run.note("readout_stale"))
+    case.close(run.grids[-1], accepts=list(run.accepts.values()))
     case.run()
     check_margin(case)
     return case
