@@ -302,6 +302,19 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   at the ports. While the slot runs, the readout event counters are read only on
   both sides of every fourth accept, and `RO_OCCUPANCY` and `RO_THROTTLE_COUNT`
   are not read, because with random ready the model does not pin them down.
+- `readout_stale` reads crossings against the crossing written one pipeline
+  depth earlier on the same row only within one run from reset, with a stream
+  that is always ready. No reset comes between the two writes of a row,
+  because the model refuses a reset after events were sent by a free stream,
+  so stale contents from before a reset are read only after the first reset,
+  from the random start values of the pipeline. Its accepts are placed for a
+  sink that takes one beat in two cycles and starts an event 64 cycles after
+  its accept, which the specification does not require, and the generator
+  stops unless the derandomizer keeps eight crossings free with that sink. In
+  the reduced build the core has four towers, so a sparse crossing there holds
+  one nonzero tower of four and only its eight empty crossings read after a
+  dense one leave the whole core zero. `sparse` makes no accepts, so its
+  crossings are checked on the object links only.
 - Gap-free sending inside a readout event rests on a 12-beat output queue
   margin in il_ro_buf_zs, not on construction. The specification does not
   require it.
