@@ -306,8 +306,9 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   depth earlier on the same row only within one run from reset, with a stream
   that is always ready. No reset comes between the two writes of a row,
   because the model refuses a reset after events were sent by a free stream,
-  so stale contents from before a reset are read only after the first reset,
-  from the random start values of the pipeline. Its accepts are placed for a
+  so no test reads a row whose last write came before a reset. Its first
+  pipeline depth of crossings is read against the random start values of the
+  simulated macros. Its accepts are placed for a
   sink that takes one beat in two cycles and starts an event 64 cycles after
   its accept, which the specification does not require, and the generator
   stops unless the derandomizer keeps eight crossings free with that sink. In
