@@ -307,8 +307,8 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   that is always ready. No reset comes between the two writes of a row,
   because the model refuses a reset after events were sent by a free stream,
   so no test reads a row whose last write came before a reset. Its first
-  pipeline depth of crossings is read against the random start values of the
-  simulated macros. Its accepts are placed for a
+  pipeline depth of crossings is read against whatever the macros hold after
+  the first reset. Its accepts are placed for a
   sink that takes one beat in two cycles and starts an event 64 cycles after
   its accept, which the specification does not require, and the generator
   stops unless the derandomizer keeps eight crossings free with that sink. In
