@@ -92,22 +92,22 @@ def check_margin(case):
 
 
 class StaleRun:
-    """Crossings of one run from a crossing-zero, each against the crossing last written on its
-    pipeline row, with W stepped by commits and accepts placed for the slow sink."""
+    """Crossings from a crossing-zero, each against the crossing one pipeline depth earlier on
+    its row, with W stepped by commits and accepts placed for the slow sink."""
 
-    def __init__(self, case, latency, windows, count, previous):
+    def __init__(self, case, latency, windows, count):
         self.case = case
         self.latency = latency
         self.count = count
         depth = geo.PIPE_DEPTH
         rng = case.rng
 
-        # dense, sparse or empty, the kind chosen by the kind last written on the row, and a
-        # sparse crossing on other rows, columns and blocks than a sparse one before it
+        # dense, sparse or empty, the kind chosen by the kind one depth earlier, and a sparse
+        # crossing on other rows, columns and blocks than a sparse one there
         self.kinds, self.grids, self.used, self.prior = [], [], [], []
         for number in range(count):
             prior, avoid = (self.kinds[number - depth], self.used[number - depth]) \
-                if number >= depth else previous[number % depth]
+                if number >= depth else (None, None)
             if prior is None:
                 kind = str(rng.choice([DENSE, SPARSE, EMPTY], p=[0.6, 0.25, 0.15]))
             elif prior == DENSE:
@@ -198,17 +198,16 @@ class StaleRun:
 def readout_stale():
     from . import gen
 
-    depth = geo.PIPE_DEPTH
     full = geo.CURRENT is geo.FULL
     latency = 8 if full else 4
     windows = (1, 2, 3) if full else (1,)
-    count = 2 * depth + 96 if full else 240
+    count = 2 * geo.PIPE_DEPTH + 96 if full else 240
     case = ReadoutCase("readout_stale", 112, Ready("always", 0, 0))
     settings = gen.menu_settings(case.rng)
     settings[regs.READOUT] = readout_value(latency, windows[0])
     case.start(settings)
     case.skew = case.rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
-    run = StaleRun(case, latency, windows, count, [(None, None)] * depth)
+    run = StaleRun(case, latency, windows, count)
     run.emit()
     case.notes.append(f"L {latency}, W {' '.join(map(str, windows))}")
     case.notes.append(run.note("readout_stale"))

@@ -310,8 +310,9 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   pipeline depth of crossings is read against whatever the macros hold after
   the first reset. Its accepts are placed for a
   sink that takes one beat in two cycles and starts an event 64 cycles after
-  its accept, which the specification does not require, and the generator
-  stops unless the derandomizer keeps eight crossings free with that sink. In
+  its accept, which the specification does not require. They leave eight
+  crossings of the derandomizer free with that sink, and the generator stops
+  unless every event fits with it. In
   the reduced build the core has four towers, so a sparse crossing there holds
   one nonzero tower of four and only its eight empty crossings read after a
   dense one leave the whole core zero. `sparse` makes no accepts, so its
