@@ -605,7 +605,7 @@ def compare_header(registers, facts):
             if define.value() != expected:
                 errors.append(f"{name}: header {define.value()}, spec {expected}")
             continue
-        if check_extra(name, define, registers, facts, errors):
+        if compare_extra(name, define, registers, facts, errors):
             continue
         enum = next((prefix for prefix in ENUM_PREFIXES if name.startswith(prefix)), None)
         if enum:
@@ -705,7 +705,7 @@ def compare_enum(prefix, constants, registers, facts):
     return errors
 
 
-def check_extra(name, define, registers, facts, errors):
+def compare_extra(name, define, registers, facts, errors):
     """Header constants that are no register, field or reset: sizes, helpers and bounds."""
     sizes = facts["sizes"]
 
