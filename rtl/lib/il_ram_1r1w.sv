@@ -1,10 +1,11 @@
 module il_ram_1r1w #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 16,
+    parameter bit RESET_READ = 1'b0,
     localparam int unsigned ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                  clk,
-    // read by the bound checker only
+    // read by the bound checker only, unless RESET_READ is set
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                  rst,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -18,11 +19,17 @@ module il_ram_1r1w #(
 
   logic [WIDTH-1:0] mem     [DEPTH];
   logic             ram_clk;
+  logic             read_reset;
+
+  // A reset read data register is for arrays kept in flip-flops only, as no
+  // macro has one. It keeps the start value of the output off the logic that
+  // reads it behind a valid flag.
+  assign read_reset = RESET_READ && rst;
 
   // the array clock runs only on an access
   il_clock_gate u_clock_gate (
       .clk        (clk),
-      .enable     (write_enable || read_enable),
+      .enable     (write_enable || read_enable || read_reset),
       .test_enable(1'b0),
       .gated_clk  (ram_clk)
   );
@@ -32,7 +39,9 @@ module il_ram_1r1w #(
     if (write_enable) begin
       mem[write_address] <= write_data;
     end
-    if (read_enable) begin
+    if (read_reset) begin
+      read_data <= '0;
+    end else if (read_enable) begin
       read_data <= mem[read_address];
     end
   end

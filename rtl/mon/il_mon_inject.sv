@@ -170,9 +170,12 @@ module il_mon_inject
     end
   end
 
-  // one row per payload beat of an injected crossing
+  // One row per payload beat of an injected crossing. The row is reset,
+  // because the link receivers test it for nonzero towers behind the selection.
   always_ff @(posedge clk) begin
-    if (pattern_read && select_released != '0) begin
+    if (rst) begin
+      pattern_out <= '0;
+    end else if (pattern_read && select_released != '0) begin
       pattern_out <= pattern_word[pattern_row];
     end
   end

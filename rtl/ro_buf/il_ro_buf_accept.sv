@@ -39,6 +39,7 @@ module il_ro_buf_accept
   logic [1:0][WINDOW_W-1:0] pre_window_next;
   logic [1:0][LATENCY_W-1:0] pre_latency_next;
   logic pre_load;
+  logic pre_reload;
   logic [EVENT_NUMBER_W-1:0] next_number;
   logic drop_pending;
   logic [WINDOW_W-1:0] release_size_q;
@@ -96,8 +97,19 @@ module il_ro_buf_accept
   // sets the error: the flags are cleared only at the end of the reset cycle,
   // and an accept in the first cycle after a one-cycle reset must not read a
   // window from before it.
-  assign pre_load = rst || pre_error_next != pre_error || pre_window_next != pre_window
-      || pre_latency_next != pre_latency;
+  // The first cycle after reset reloads them too. A one-cycle reset loads the
+  // settings from before it, unknown at power-up, and the change compare alone
+  // would then never load known values in a simulation from X.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pre_reload <= 1'b1;
+    end else begin
+      pre_reload <= 1'b0;
+    end
+  end
+
+  assign pre_load = rst || pre_reload || pre_error_next != pre_error
+      || pre_window_next != pre_window || pre_latency_next != pre_latency;
 
   always_ff @(posedge clk) begin
     if (pre_load) begin

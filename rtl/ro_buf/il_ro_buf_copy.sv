@@ -79,9 +79,17 @@ module il_ro_buf_copy
     end
   end
 
+  // the row is reset, because the copied compare feeds both crossing counters
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      data_row <= '0;
+    end else if (read_valid) begin
+      data_row <= read_row;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (read_valid) begin
-      data_row <= read_row;
       write_codes <= read_codes;
       write_side <= read_side;
     end

@@ -30,9 +30,12 @@ module il_ro_buf_fifo #(
   assign full  = stored == LIMIT;
   assign count = stored + COUNT_W'(valid);
 
+  // The output word is read behind valid into comparators and the pipeline
+  // address, so it is reset.
   il_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH     (WIDTH),
+      .DEPTH     (DEPTH),
+      .RESET_READ(1'b1)
   ) u_ram (
       .clk          (clk),
       .rst          (rst),

@@ -92,9 +92,13 @@ module il_ro_buf_pipe
     assign stage_nonzero[tower] = stage_code[tower] != '0;
   end
 
-  // statuses, crossing number and slot index, taken with the first core column
+  // Statuses, crossing number and slot index, taken with the first core
+  // column. The register is reset, because its slot index sits beside the read
+  // address on the array address and bank select before the first crossing.
   always_ff @(posedge clk) begin
-    if (column.valid && column.group == WORD_INDEX_W'(FIRST_GROUP)) begin
+    if (rst) begin
+      stage_side <= '0;
+    end else if (column.valid && column.group == WORD_INDEX_W'(FIRST_GROUP)) begin
       stage_side <= '0;
       for (int link = 0; link < LINKS; link++) begin
         stage_side[STATUS_W*link+:STATUS_W] <= column.status[link];

@@ -126,11 +126,23 @@ module il_ro_buf_zs
     end
   end
 
+  // The codes, count and side words are reset, because the record end compare
+  // and the beat multiplexer read them behind held, also for the header beats
+  // sent before the first crossing is taken.
   always_ff @(posedge clk) begin
-    if (take) begin
+    if (rst) begin
+      held_code  <= '0;
+      held_total <= '0;
+      held_side  <= '0;
+    end else if (take) begin
       held_code  <= load_code;
       held_total <= load_total;
       held_side  <= load_side;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
       for (int tower = 0; tower < TOWERS; tower++) begin
         held_rank[tower] <= load_group_base[tower/GROUP] + RANK_W'(load_local_rank[tower]);
       end
@@ -193,7 +205,10 @@ module il_ro_buf_zs
   end
 
   always_ff @(posedge clk) begin
-    if (header_issue) begin
+    if (rst) begin
+      first_slot <= '0;
+      window <= '0;
+    end else if (header_issue) begin
       first_slot <= event_entry.first_slot;
       window <= event_entry.window;
     end
@@ -264,10 +279,16 @@ module il_ro_buf_zs
     end
   end
 
+  // the staged beat is reset, because its last flag is counted beside stage_valid
   always_ff @(posedge clk) begin
-    if (issue) begin
+    if (rst) begin
+      stage_beat <= '0;
+    end else if (issue) begin
       stage_beat <= next_beat;
     end
+  end
+
+  always_ff @(posedge clk) begin
     if (issue && next_beat.codes) begin
       stage_part <= part_next;
     end
@@ -332,8 +353,14 @@ module il_ro_buf_zs
     end
   end
 
+  // The last flags are reset, because the head word is counted while the
+  // queue is empty.
   always_ff @(posedge clk) begin
-    if (to_queue) begin
+    if (rst) begin
+      for (int index = 0; index < QUEUE; index++) begin
+        queue[index].last <= 1'b0;
+      end
+    end else if (to_queue) begin
       queue[queue_tail] <= stage_word;
     end
   end
