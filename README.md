@@ -213,8 +213,13 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   (seeds 1 and 2, both resets), and each run must match the RTL in every cycle
   after reset. The registers left without a reset in il_eg_find, il_jet_find,
   il_esum, il_twr_cal, il_out_fmt and il_obj_sort are listed with their reasons
-  in `syn/README.rst`. il_ro_buf and il_mon were searched for the pattern but
-  not read in full.
+  in `syn/README.rst`. The synthesized files of il_ro_buf and il_mon were read
+  in full for it, which reset eight more register groups there and added a reload
+  of the il_ro_buf window checks in the first cycle after reset. These changes
+  have not been through `make synth` or `make gate`. il_lnk_rx and
+  il_ctl have not been read for it, and a `SPY_DATA` read of a word not yet
+  recorded returns the start value of the spy register file, which the
+  specification leaves undefined.
 - The readout ordering proof (`ro_order`) is bounded. With every input free
   (`bmc`, 17 cycles; `small`, 18 cycles with a one-event derandomizer) it ends
   before any event with records is sent. Events with records are proved only in
