@@ -17,7 +17,7 @@ module il_ram_1r1w #(
     output logic [     WIDTH-1:0] read_data
 );
 
-  logic [WIDTH-1:0] mem     [DEPTH];
+  logic [WIDTH-1:0] mem        [DEPTH];
   logic             ram_clk;
   logic             read_reset;
 

@@ -91,7 +91,7 @@ module il_ro_buf_copy
   always_ff @(posedge clk) begin
     if (read_valid) begin
       write_codes <= read_codes;
-      write_side <= read_side;
+      write_side  <= read_side;
     end
   end
 
