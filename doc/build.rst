@@ -470,7 +470,7 @@ the gate by the free clock.
      - ``clk``, ``rst``, ``enable``, ``write_enable``, ``address``,
        ``write_data``, ``read_data``
    * - ``il_ram_1r1w``
-     - ``WIDTH``, ``DEPTH``
+     - ``WIDTH``, ``DEPTH``, ``RESET_READ``
      - ``clk``, ``rst``, ``write_enable``, ``write_address``, ``write_data``,
        ``read_enable``, ``read_address``, ``read_data``
    * - ``il_clock_gate``
@@ -482,6 +482,9 @@ appears one cycle after a read (``enable`` high and ``write_enable`` low on
 ``il_ram_1p``, ``read_enable`` high on ``il_ram_1r1w``) and holds until the next
 read. A write to ``il_ram_1p`` leaves its read data unchanged. A read and a
 write of the same address of ``il_ram_1r1w`` in one cycle return the old word.
+With ``RESET_READ`` set, ``rst`` clears the read data of ``il_ram_1r1w``. No
+macro has such a register, so it is set only on arrays kept in flip-flops (the
+two queues of ``il_ro_buf``).
 
 ``il_clock_gate`` passes the clock when ``enable`` or ``test_enable`` was high
 at the end of the low phase. Its simulation model latches the enable while

@@ -121,7 +121,10 @@ which the flags still hold their old values, so the check result of a reset
 cycle is an error for both banks. An accept seen in the first cycle after a
 one-cycle reset is therefore a window error, with L and W of the reset cycle's
 settings, and never copies rows written before the reset. ``il_ctl`` samples
-no accept in the reset cycle, so this case arises in the unit alone.
+no accept in the reset cycle, so this case arises in the unit alone. The
+registers also reload in the first cycle after reset, because the settings of
+a one-cycle reset at power-up are unknown and a reload on a difference alone
+would keep them unknown in a simulation from X.
 
 At an accept the event takes the next event number and needs one crossing of
 space for a window error, W otherwise. It is dropped when the occupancy plus
@@ -227,8 +230,8 @@ such a register off the group with an enable of its own.
    * - ``pre_error``, ``pre_window``, ``pre_latency``
      - ``il_ro_buf_accept``
      - 24
-     - a window check result differs from the stored one, and in every reset
-       cycle
+     - a window check result differs from the stored one, in every reset
+       cycle and in the first cycle after reset
    * - ``occupancy``
      - ``il_ro_buf_accept``
      - 8
