@@ -6,8 +6,8 @@ module tb_activity_lnk_rx_link
     input logic                       clk,
     input logic                       rst,
     input logic [TOWERS_PER_WORD-1:0] word_load,
-    input logic                       header_accept,
-    input logic                       payload_accept,
+    input logic                       header_load,
+    input logic                       crc_load,
     input logic                       skew_load,
     input logic                       payload_load,
     input logic [                2:0] flags_load,
@@ -16,7 +16,7 @@ module tb_activity_lnk_rx_link
 );
 
   // groups below eight flip-flops are clocked in every cycle
-  localparam int unsigned UNGATED = 2 + 2 + PHASE_W;
+  localparam int unsigned UNGATED = 2 + 2 + PHASE_W + 3;
   localparam int unsigned FLAGS = STORED_WORDS * TOWERS_PER_WORD;
 
   int unsigned clocked;
@@ -26,7 +26,8 @@ module tb_activity_lnk_rx_link
     for (int half = 0; half < TOWERS_PER_WORD; half++) begin
       clocked += word_load[half] ? TOWER_CODE_W : 0;
     end
-    clocked += header_accept ? 2 * CRC_W + 3 : (payload_accept ? CRC_W : 0);
+    clocked += header_load ? BCID_W + CRC_W : 0;
+    clocked += crc_load ? CRC_W : 0;
     clocked += skew_load ? 3 * SKEW_W : 0;
     clocked += payload_load ? TOWERS_PER_WORD * TOWER_CODE_W : 0;
     clocked += $countones(flags_load) * FLAGS;
@@ -47,8 +48,8 @@ bind il_lnk_rx_link tb_activity_lnk_rx_link #(
     .clk(clk),
     .rst(rst),
     .word_load(word_load),
-    .header_accept(header_accept),
-    .payload_accept(payload_accept),
+    .header_load(header_load),
+    .crc_load(crc_load),
     .skew_load(header_accept && header_skew_next != header_skew),
     .payload_load  (payload_accept && position != '0 && position <= STORED_WORDS
                     && word_nonzero != '0),

@@ -39,6 +39,17 @@ module il_lnk_rx_link
 
   localparam logic [POSITION_W-1:0] LAST_POSITION = POSITION_W'(PAYLOAD_WORDS);
 
+  function automatic logic [CRC_W-1:0] zero_payload_crc();
+    logic [CRC_W-1:0] crc;
+    crc = CRC_INIT;
+    for (int index = 0; index < PAYLOAD_WORDS; index++) begin
+      crc = crc16_word(crc, '0);
+    end
+    return crc;
+  endfunction
+
+  localparam logic [CRC_W-1:0] ZERO_PAYLOAD_CRC = zero_payload_crc();
+
   typedef enum logic [1:0] {
     STATE_DOWN,
     STATE_ACQUIRE,
@@ -55,8 +66,11 @@ module il_lnk_rx_link
   link_state_e state;
   logic [POSITION_W-1:0] position;
   logic [BUFFER_W-1:0] window_buffer;
+  logic header_load;
+  logic [BCID_W-1:0] header_bcid;
   logic [CRC_W-1:0] header_crc;
   logic header_mismatch;
+  logic crc_load;
   logic [CRC_W-1:0] crc;
   logic [CRC_W-1:0] crc_final;
   logic crc_match;
@@ -98,10 +112,21 @@ module il_lnk_rx_link
     end
   end
 
-  // a half loads only when it or its new value is nonzero
+  // A header goes to its own register, so the word keeps the last payload word
+  // and holds still between zero payloads. A half loads only when it or its new
+  // value is nonzero.
+  assign header_load = link_valid && link_sof && !quiet;
+
+  always_ff @(posedge clk) begin
+    if (header_load) begin
+      header_bcid <= link_data[HDR_BCID_LSB+:BCID_W];
+      header_crc  <= link_data[HDR_CRC_LSB+:CRC_W];
+    end
+  end
+
   always_comb begin
     for (int half = 0; half < TOWERS_PER_WORD; half++) begin
-      word_load[half] = link_valid && !quiet
+      word_load[half] = link_valid && !link_sof && !quiet
           && (link_data[half*TOWER_CODE_W+:TOWER_CODE_W] != '0 || word[half*TOWER_CODE_W+:TOWER_CODE_W] != '0);
     end
   end
@@ -132,8 +157,10 @@ module il_lnk_rx_link
   assign frame_break = (at_header && !(header_seen && !masked)) || (in_payload && !payload_seen);
 
   // crc check
+  // The register holds the payload part of the crc only, which stays zero over
+  // zero words. The part of CRC_INIT is a constant for a frame of eight words.
   assign crc_final = crc16_word(crc, word);
-  assign crc_match = crc_final == header_crc;
+  assign crc_match = (crc_final ^ ZERO_PAYLOAD_CRC) == header_crc;
   assign acquire_pass = crc_match && !header_mismatch;
 
   // alignment state
@@ -174,15 +201,21 @@ module il_lnk_rx_link
     end
   end
 
-  // header and running crc
+  // header check and running crc
   always_ff @(posedge clk) begin
     if (header_accept) begin
-      header_crc <= word[HDR_CRC_LSB+:CRC_W];
-      header_mismatch <= word[HDR_BCID_LSB+:BCID_W] != bcid;
-      window_buffer <= write_buffer;
-      crc <= CRC_INIT;
-    end else if (payload_accept) begin
-      crc <= crc_final;
+      header_mismatch <= header_bcid != bcid;
+      window_buffer   <= write_buffer;
+    end
+  end
+
+  assign crc_load = (header_accept || payload_accept) && (crc != '0 || (payload_accept && word_nonzero != '0));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      crc <= '0;
+    end else if (crc_load) begin
+      crc <= header_accept ? '0 : crc_final;
     end
   end
 

@@ -733,6 +733,7 @@ module tb_lnk_rx
     logic due_last;
     logic offered_last;
     logic [WORD_W-1:0] word_last;
+    logic [BCID_W+CRC_W-1:0] header_last;
     logic [FLAGS-1:0] nonzero_last;
     logic [FLAGS*TOWER_CODE_W-1:0] payload_last;
     logic [3*SKEW_W-1:0] skew_last;
@@ -742,6 +743,9 @@ module tb_lnk_rx
           && u_lnk_rx.g_link[link].u_link.state == '0;
       offered_last <= link_valid[link] && link_data[link] != '0;
       word_last <= u_lnk_rx.g_link[link].u_link.word;
+      header_last <= {
+        u_lnk_rx.g_link[link].u_link.header_bcid, u_lnk_rx.g_link[link].u_link.header_crc
+      };
       nonzero_last <= u_lnk_rx.g_link[link].u_link.payload_nonzero;
       payload_last <= u_lnk_rx.g_link[link].u_link.payload;
       skew_last <= u_lnk_rx.g_link[link].u_link.header_skew;
@@ -751,6 +755,7 @@ module tb_lnk_rx
     assign still_offered[link] = due_last && offered_last;
     assign still_moved[link] = due_last
         && (word_last != u_lnk_rx.g_link[link].u_link.word
+        || header_last != {u_lnk_rx.g_link[link].u_link.header_bcid, u_lnk_rx.g_link[link].u_link.header_crc}
         || nonzero_last != u_lnk_rx.g_link[link].u_link.payload_nonzero
         || payload_last != u_lnk_rx.g_link[link].u_link.payload
         || skew_last != u_lnk_rx.g_link[link].u_link.header_skew);
