@@ -11,7 +11,9 @@ Receiver
 --------
 
 Each receiver registers its link word, ``link_valid`` and ``link_sof`` once, so
-the receiver sees every word one cycle after the port. Its state is down,
+the receiver sees every word one cycle after the port. A header word goes to
+the header registers (crossing number and CRC) and a payload word to the input
+word, so the input word keeps the last payload word while a header passes. Its state is down,
 acquiring or aligned, with a frame position of 0 for the header and 1 to 8 for
 the payload words. A down link starts to acquire on a header in a crossing-zero
 slot when it is not masked. The acquiring frame is taken as good, and the link
@@ -21,7 +23,12 @@ words after it, and a missing or misplaced word, or a masked crossing at the
 header position, takes it down.
 
 The CRC runs over the payload words as they arrive and is compared with the
-header after the eighth word. At that word the verdict of the frame (good, CRC
+header after the eighth word. The running register holds only the part of the
+CRC that the payload words contribute, which starts at zero and stays zero
+while the words are zero. Because the CRC is linear, the part of ``CRC_INIT``
+after eight words is a constant, and it is added to the result at the
+compare. The header crossing number is compared with the crossing of the slot
+when the header is accepted. At that word the verdict of the frame (good, CRC
 error, crossing mismatch or down) is stored for the buffer of the crossing.
 
 Buffers and release
@@ -52,6 +59,9 @@ are requested one cycle ahead of their beat, and the selection is taken at group
 0 and held for the crossing. Beats whose column lies at ``COLS`` or beyond carry
 zero.
 
+The tower codes of the beat register load per tower, and the nonzero flags per
+group of eight rows of a column, only when a new or held value is nonzero.
+
 Storage and clock gating
 ------------------------
 
@@ -70,8 +80,12 @@ content would change.
    * - ``word``
      - 32
      - two halves of 16
-     - the link is valid, the receiver is not quiet, and the half or its new
-       value is nonzero
+     - a valid payload word arrives, the receiver is not quiet, and the half
+       or its new value is nonzero
+   * - ``header_bcid``, ``header_crc``
+     - 12 + 16
+     - one
+     - a valid header arrives and the receiver is not quiet
    * - ``payload``
      - 3 × 8 × 2 × 16 in the full build
      - one per word
@@ -92,15 +106,14 @@ content would change.
    * - ``crc``
      - 16
      - one
-     - a header or a payload word is accepted
-   * - ``header_crc``
-     - 16
-     - one, shared with the header crossing check and buffer index
-     - a header is accepted
+     - a payload word is accepted and the register or the word is nonzero, or
+       a header is accepted and the register is nonzero
 
 A tower register keeps its old value when a zero tower arrives, and the read
-port returns zero behind a clear flag. At low occupancy the payload words and
-most halves of the input word therefore hold still.
+port returns zero behind a clear flag. At low occupancy the payload words, the
+input word and the CRC therefore hold still, and the CRC logic sees constant
+inputs. The header registers load once per crossing, and at zero payload only
+the bits of the crossing number change.
 
 A receiver is quiet when its link is masked in the next cycle and it stays
 down, because it can then neither accept the next word nor break a frame. A
@@ -110,18 +123,21 @@ within a slot the mask of the next cycle is the current one. At phase 8 the
 next slot may take the other bank, and a link then counts as masked only if
 both banks mask it. While the slot is stopped no receiver is quiet.
 
-The valid and start-of-frame registers, the state and the position are each
-narrower than eight flip-flops and are not gated.
+The valid and start-of-frame registers, the state, the position, the header
+crossing check and the window buffer index are each narrower than eight
+flip-flops and are not gated. The position changes in every cycle of an
+aligned link.
 
 Reset
 -----
 
-Reset takes every link down and clears the input word, the nonzero flags, the
-stored verdicts (to down), the header phases, the released status and skew, the
-read sequence and the column stream. Tower data and the header registers are not
-reset and are always written before they are read. The input word, the flags,
-the verdicts and the header phases are reset because their enables compare
-against the stored value, which must therefore never be unknown.
+Reset takes every link down and clears the input word, the CRC, the nonzero
+flags, the stored verdicts (to down), the header phases, the released status
+and skew, the read sequence and the column stream. Tower data and the header
+registers are not reset and are always written before they are read. The
+input word, the CRC, the flags, the verdicts and the header phases are reset
+because their enables compare against the stored value, which must therefore
+never be unknown.
 
 Checkers
 --------
@@ -170,5 +186,5 @@ injection, reset in mid-traffic, restart with drain and stop, and the
 crossing-counter wrap at skew 0. Random traffic follows on a fixed seed.
 
 Throughout the run, the receiver of a link that is masked in both banks and is
-down must keep its input word, nonzero flags, tower data and header phases from
-one cycle to the next. The test fails if no such link is offered a nonzero word.
+down must keep its input word, header registers, nonzero flags, tower data and
+header phases from one cycle to the next. The test fails if no such link is offered a nonzero word.

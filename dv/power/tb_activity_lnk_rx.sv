@@ -27,7 +27,7 @@ module tb_activity_lnk_rx
     clocked += slot_start ? 2 * TAG_W : 0;
     clocked += release_load ? TAG_W + 2 : 0;
     clocked += first_beat ? TAG_W + LINKS * (3 + SKEW_W + 1) : 0;
-    clocked += read_active ? WORD_INDEX_W : 0;
+    clocked += WORD_INDEX_W;
     clocked += $countones(nonzero_load) * TOWERS / FLAG_GROUPS;
     clocked += $countones(code_load) * TOWER_CODE_W;
   end
@@ -51,7 +51,8 @@ endmodule
 `ifdef IL_ACTIVITY
 bind il_lnk_rx tb_activity_lnk_rx #(
     .LINKS (LINKS),
-    .TOWERS(COLUMNS_PER_WORD * ROWS)
+    .TOWERS(COLUMNS_PER_WORD * ROWS),
+    .FLAG_GROUPS(COLUMNS_PER_WORD * FLAG_GROUPS)
 ) u_activity (
     .clk         (clk),
     .rst         (rst),
@@ -60,6 +61,6 @@ bind il_lnk_rx tb_activity_lnk_rx #(
     .read_active (read_active),
     .first_beat  (read_active && read_group == '0),
     .code_load   (read_active ? (beat_nonzero | column_nonzero) : '0),
-    .nonzero_load(read_active)
+    .nonzero_load(flag_load)
 );
 `endif

@@ -23,6 +23,8 @@ module il_lnk_rx
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(PHASES - 1);
   localparam logic [PHASE_W-1:0] RELEASE_PHASE = LAST_PHASE;
   localparam logic [WORD_INDEX_W-1:0] LAST_GROUP = WORD_INDEX_W'(PAYLOAD_WORDS - 1);
+  localparam int unsigned FLAG_GROUP = 8;
+  localparam int unsigned FLAG_GROUPS = (ROWS + FLAG_GROUP - 1) / FLAG_GROUP;
 
   typedef logic [COLUMNS_PER_WORD-1:0][PAYLOAD_WORDS-1:0] group_map_t;
 
@@ -85,6 +87,7 @@ module il_lnk_rx
   logic [LINKS-1:0][SKEW_W-1:0] column_skew;
   logic [COLUMNS_PER_WORD-1:0][ROWS-1:0][TOWER_CODE_W-1:0] column_code;
   logic [COLUMNS_PER_WORD-1:0][ROWS-1:0] column_nonzero;
+  logic [COLUMNS_PER_WORD-1:0][FLAG_GROUPS-1:0] flag_load;
 
   // crossing-zero of the current slot
   assign crossing_zero_now = slot.slot_start ? slot.crossing_zero : crossing_zero_held;
@@ -257,13 +260,31 @@ module il_lnk_rx
     end
   end
 
-  // a tower register loads only when it or its new value is nonzero
+  // A tower register loads only when it or its new value is nonzero, and the
+  // nonzero flags likewise in groups of eight rows.
+  always_comb begin
+    flag_load = '0;
+    for (int position = 0; position < COLUMNS_PER_WORD; position++) begin
+      for (int row = 0; row < ROWS; row++) begin
+        if (read_active && (beat_nonzero[position][row] || column_nonzero[position][row])) begin
+          flag_load[position][row/FLAG_GROUP] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       column_nonzero <= '0;
       column_code <= '0;
     end else if (read_active) begin
-      column_nonzero <= beat_nonzero;
+      for (int position = 0; position < COLUMNS_PER_WORD; position++) begin
+        for (int row = 0; row < ROWS; row++) begin
+          if (flag_load[position][row/FLAG_GROUP]) begin
+            column_nonzero[position][row] <= beat_nonzero[position][row];
+          end
+        end
+      end
       for (int position = 0; position < COLUMNS_PER_WORD; position++) begin
         for (int row = 0; row < ROWS; row++) begin
           if (beat_nonzero[position][row] || column_nonzero[position][row]) begin
