@@ -3,8 +3,7 @@ module tb_activity_twr_cal_tower
 (
     input logic       clk,
     input logic       rst,
-    input logic [3:0] load,
-    input logic [2:0] live_load
+    input logic [3:0] load
 );
 
   localparam int unsigned STAGE_1 = 2 * ET_W + 2;
@@ -15,8 +14,7 @@ module tb_activity_twr_cal_tower
   int unsigned clocked;
 
   always_comb begin
-    clocked = $countones(live_load);
-    clocked += load[0] ? STAGE_1 : 0;
+    clocked = load[0] ? STAGE_1 : 0;
     clocked += load[1] ? STAGE_2 : 0;
     clocked += load[2] ? STAGE_3 : 0;
     clocked += load[3] ? OUTPUTS : 0;
@@ -32,7 +30,6 @@ endmodule
 bind il_twr_cal_tower tb_activity_twr_cal_tower u_activity (
     .clk      (clk),
     .rst      (rst),
-    .load     ({output_load, advance[2] && live_2, advance[1] && live_1, advance[0] && live}),
-    .live_load(advance[2:0])
+    .load     ({output_load, advance[2] && live_2, advance[1] && live_1, advance[0] && live})
 );
 `endif

@@ -18,6 +18,8 @@ module il_twr_cal
   localparam int unsigned SUPER_COLS = COLS / 2;
   localparam int unsigned COLUMN_W = $clog2(COLUMNS_PER_WORD * PAYLOAD_WORDS);
   localparam int unsigned GEOM_INDEX_W = $clog2(FULL_GEOM_GROUPS);
+  localparam int unsigned LIVE_GROUP = 8;
+  localparam int unsigned LIVE_GROUPS = (ROWS + LIVE_GROUP - 1) / LIVE_GROUP;
 
   // halo and core towers are calibrated alike, HALO is only checked here
   if (2 * HALO >= ROWS || ROWS > FULL_ROWS || COLS > FULL_COLS) begin : g_size_check
@@ -57,23 +59,46 @@ module il_twr_cal
     end
   end
 
+  // The tag and the link flags change only between crossings, so they load
+  // only on a change. They are reset because the enable reads them.
   always_ff @(posedge clk) begin
     if (advance[0]) begin
-      stage_tag[0] <= column.tag;
       stage_group[0] <= column.group;
-      stage_link_bad[0] <= link_bad;
-      stage_link_masked[0] <= link_masked;
     end
     for (int stage = 1; stage < STAGES; stage++) begin
       if (advance[stage]) begin
-        stage_tag[stage] <= stage_tag[stage-1];
         stage_group[stage] <= stage_group[stage-1];
-        stage_link_bad[stage] <= stage_link_bad[stage-1];
       end
     end
-    for (int stage = 1; stage < STAGES - 1; stage++) begin
-      if (advance[stage]) begin
-        stage_link_masked[stage] <= stage_link_masked[stage-1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stage_tag <= '0;
+      stage_link_bad <= '0;
+      stage_link_masked <= '0;
+    end else begin
+      if (advance[0] && column.tag != stage_tag[0]) begin
+        stage_tag[0] <= column.tag;
+      end
+      if (advance[0] && link_bad != stage_link_bad[0]) begin
+        stage_link_bad[0] <= link_bad;
+      end
+      if (advance[0] && link_masked != stage_link_masked[0]) begin
+        stage_link_masked[0] <= link_masked;
+      end
+      for (int stage = 1; stage < STAGES; stage++) begin
+        if (advance[stage] && stage_tag[stage-1] != stage_tag[stage]) begin
+          stage_tag[stage] <= stage_tag[stage-1];
+        end
+        if (advance[stage] && stage_link_bad[stage-1] != stage_link_bad[stage]) begin
+          stage_link_bad[stage] <= stage_link_bad[stage-1];
+        end
+      end
+      for (int stage = 1; stage < STAGES - 1; stage++) begin
+        if (advance[stage] && stage_link_masked[stage-1] != stage_link_masked[stage]) begin
+          stage_link_masked[stage] <= stage_link_masked[stage-1];
+        end
       end
     end
   end
@@ -142,6 +167,48 @@ module il_twr_cal
 
   assign zero_class = zero_electron_any ? zero_electron_class : zero_fallback_class;
 
+  // live flags
+  // A group of eight rows loads only when one of its flags is set or was set.
+
+  logic [COLUMNS_PER_WORD-1:0][ROWS-1:0] live;
+  logic [STAGES-2:0][COLUMNS_PER_WORD-1:0][ROWS-1:0] live_source;
+  logic [STAGES-2:0][COLUMNS_PER_WORD-1:0][ROWS-1:0] stage_live;
+  logic [STAGES-2:0][COLUMNS_PER_WORD-1:0][LIVE_GROUPS-1:0] live_load;
+
+  always_comb begin
+    live_source[0] = live;
+    for (int stage = 1; stage < STAGES - 1; stage++) begin
+      live_source[stage] = stage_live[stage-1];
+    end
+
+    live_load = '0;
+    for (int stage = 0; stage < STAGES - 1; stage++) begin
+      for (int lane = 0; lane < COLUMNS_PER_WORD; lane++) begin
+        for (int row = 0; row < ROWS; row++) begin
+          if (advance[stage] && (live_source[stage][lane][row] || stage_live[stage][lane][row])) begin
+            live_load[stage][lane][row/LIVE_GROUP] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stage_live <= '0;
+    end else begin
+      for (int stage = 0; stage < STAGES - 1; stage++) begin
+        for (int lane = 0; lane < COLUMNS_PER_WORD; lane++) begin
+          for (int row = 0; row < ROWS; row++) begin
+            if (live_load[stage][lane][row/LIVE_GROUP]) begin
+              stage_live[stage][lane][row] <= live_source[stage][lane][row];
+            end
+          end
+        end
+      end
+    end
+  end
+
   // towers
 
   logic [COLUMNS_PER_WORD-1:0][ROWS-1:0] class_nonzero_next;
@@ -152,14 +219,15 @@ module il_twr_cal
       localparam int unsigned LINK = lane * LINKS_PER_COLUMN + row / TOWERS_PER_WORD;
       localparam int unsigned GEOM_BASE = SUPER_COLS * (row / 2);
 
-      logic live;
       logic geom_masked;
       tower_class_t idle_class;
 
       // bad, masked and out-of-grid towers are never live, and their class is
       // forced in the last stage from the link flags that travel with the beat
+      assign live[lane][row] = column.nonzero[lane][row] && in_grid[lane] && !link_bad[LINK]
+          && !link_masked[LINK];
+
       always_comb begin
-        live = column.nonzero[lane][row] && in_grid[lane] && !link_bad[LINK] && !link_masked[LINK];
         geom_masked = last_in_grid[lane] && cfg.bank[last_epoch].geom_mask[
             GEOM_INDEX_W'(GEOM_BASE) + GEOM_INDEX_W'(last_super_col[lane])];
         idle_class = zero_class;
@@ -174,7 +242,10 @@ module il_twr_cal
           .rst               (rst),
           .advance           (advance),
           .code              (column.code[lane][row]),
-          .live              (live),
+          .live              (live[lane][row]),
+          .live_1            (stage_live[0][lane][row]),
+          .live_2            (stage_live[1][lane][row]),
+          .live_3            (stage_live[2][lane][row]),
           .em_factor         (cfg.bank[scale_epoch].em_factor[row]),
           .had_factor        (cfg.bank[scale_epoch].had_factor[row]),
           .band_edge         (cfg.bank[class_epoch].band_edge),

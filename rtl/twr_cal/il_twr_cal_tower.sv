@@ -9,6 +9,9 @@ module il_twr_cal_tower
     input  logic         [             3:0]              advance,
     input  logic         [TOWER_CODE_W-1:0]              code,
     input  logic                                         live,
+    input  logic                                         live_1,
+    input  logic                                         live_2,
+    input  logic                                         live_3,
     input  logic         [    FACTOR_W-1:0]              em_factor,
     input  logic         [    FACTOR_W-1:0]              had_factor,
     input  logic         [  BAND_EDGES-1:0][   ET_W-1:0] band_edge,
@@ -65,16 +68,12 @@ module il_twr_cal_tower
     had_et_in = had_saturated_in ? ET_SATURATED : scale(code[TOWER_CODE_W-1:CODE_W], had_factor);
   end
 
-  logic live_1;
   logic [ET_W-1:0] em_1;
   logic [ET_W-1:0] had_1;
   logic em_saturated_1;
   logic had_saturated_1;
 
   always_ff @(posedge clk) begin
-    if (advance[0]) begin
-      live_1 <= live;
-    end
     if (advance[0] && live) begin
       em_1 <= em_et_in;
       had_1 <= had_et_in;
@@ -121,7 +120,6 @@ module il_twr_cal_tower
 
   // the class flags of a tower that is not live are never read, so they load
   // with its energies
-  logic live_2;
   logic [CLASS_CODES-1:0] electron_hit_2;
   logic [CLASS_CODES-1:0] quiet_hit_2;
   logic below_bound_2;
@@ -133,9 +131,6 @@ module il_twr_cal_tower
   logic had_saturated_2;
 
   always_ff @(posedge clk) begin
-    if (advance[1]) begin
-      live_2 <= live_1;
-    end
     if (advance[1] && live_1) begin
       electron_hit_2 <= electron_hit;
       quiet_hit_2 <= quiet_hit;
@@ -164,7 +159,6 @@ module il_twr_cal_tower
       .fallback_class(fallback_class)
   );
 
-  logic live_3;
   logic electron_any_3;
   tower_class_t electron_class_3;
   tower_class_t fallback_class_3;
@@ -176,9 +170,6 @@ module il_twr_cal_tower
   logic had_saturated_3;
 
   always_ff @(posedge clk) begin
-    if (advance[2]) begin
-      live_3 <= live_2;
-    end
     if (advance[2] && live_2) begin
       electron_any_3 <= electron_any;
       electron_class_3 <= electron_class;
