@@ -209,7 +209,8 @@ module il_lnk_rx_link
     end
   end
 
-  assign crc_load = (header_accept || payload_accept) && (crc != '0 || (payload_accept && word_nonzero != '0));
+  assign crc_load = (header_accept || payload_accept)
+      && (crc != '0 || (payload_accept && word_nonzero != '0));
 
   always_ff @(posedge clk) begin
     if (rst) begin

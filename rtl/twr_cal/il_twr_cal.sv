@@ -185,8 +185,8 @@ module il_twr_cal
     for (int stage = 0; stage < STAGES - 1; stage++) begin
       for (int lane = 0; lane < COLUMNS_PER_WORD; lane++) begin
         for (int row = 0; row < ROWS; row++) begin
-          if (advance[stage] && (live_source[stage][lane][row] || stage_live[stage][lane][row])) begin
-            live_load[stage][lane][row/LIVE_GROUP] = 1'b1;
+          if (live_source[stage][lane][row] || stage_live[stage][lane][row]) begin
+            live_load[stage][lane][row/LIVE_GROUP] = advance[stage];
           end
         end
       end

@@ -755,7 +755,8 @@ module tb_lnk_rx
     assign still_offered[link] = due_last && offered_last;
     assign still_moved[link] = due_last
         && (word_last != u_lnk_rx.g_link[link].u_link.word
-        || header_last != {u_lnk_rx.g_link[link].u_link.header_bcid, u_lnk_rx.g_link[link].u_link.header_crc}
+        || header_last != {u_lnk_rx.g_link[link].u_link.header_bcid,
+                           u_lnk_rx.g_link[link].u_link.header_crc}
         || nonzero_last != u_lnk_rx.g_link[link].u_link.payload_nonzero
         || payload_last != u_lnk_rx.g_link[link].u_link.payload
         || skew_last != u_lnk_rx.g_link[link].u_link.header_skew);
