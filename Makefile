@@ -11,10 +11,10 @@ SEED ?= 1
 TESTS ?=
 RUN_TESTS := $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --seed $(SEED)
 
-.PHONY: help lint elab test readout-full formal mutants mutants-ci synth power gate pnr coverage ci clean
+.PHONY: help lint elab test readout-full formal mutants mutants-ci synth power activity gate pnr coverage ci clean
 
 help:
-	@echo "targets: lint elab test test-<unit> readout-full formal mutants mutants-ci synth power gate pnr coverage ci clean"
+	@echo "targets: lint elab test test-<unit> readout-full formal mutants mutants-ci synth power activity gate pnr coverage ci clean"
 	@echo "options: TESTS=\"<test> ...\" JOBS=<n> SEED=<n>"
 
 lint:
@@ -80,6 +80,9 @@ power:
 	  exit 1; \
 	fi
 	bash syn/power.sh
+
+activity:
+	bash dv/power/activity.sh
 
 gate:
 	@if [ ! -f syn/gate.sh ]; then \

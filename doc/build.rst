@@ -81,6 +81,11 @@ Targets
        and on the netlist of ``make synth``, then OpenSTA power from the
        netlist activity (``syn/README.rst``)
      - ``build/power``
+   * - ``make activity``
+     - ``dv/power/activity.sh``: ``power_low`` on the RTL with counters of the
+       flip-flops clocked per cycle in il_lnk_rx and il_twr_cal
+       (``syn/README.rst``)
+     - ``build/activity``
    * - ``make gate``
      - ``syn/gate.sh``: the smoke test recorded on the RTL and replayed on the
        netlist of ``make synth`` in Icarus from X (``syn/README.rst``)
