@@ -11,25 +11,25 @@ Receiver
 --------
 
 Each receiver registers its link word, ``link_valid`` and ``link_sof`` once, so
-the receiver sees every word one cycle after the port. A header word goes to
-the header registers (crossing number and CRC) and a payload word to the input
-word, so the input word keeps the last payload word while a header passes. Its state is down,
-acquiring or aligned, with a frame position of 0 for the header and 1 to 8 for
-the payload words. A down link starts to acquire on a header in a crossing-zero
-slot when it is not masked. The acquiring frame is taken as good, and the link
-becomes aligned, only if its CRC matches and its header carries the crossing
-number of the slot. An aligned link expects a header at position 0 and payload
-words after it, and a missing or misplaced word, or a masked crossing at the
-header position, takes it down.
+the receiver sees every word one cycle after the port. A header word goes to the
+header registers (crossing number and CRC) and a payload word to the input word,
+so the input word keeps the last payload word while a header passes. Its state
+is down, acquiring or aligned, with a frame position of 0 for the header and 1
+to 8 for the payload words. A down link starts to acquire on a header in a
+crossing-zero slot when it is not masked. The acquiring frame is taken as good,
+and the link becomes aligned, only if its CRC matches and its header carries the
+crossing number of the slot. An aligned link expects a header at position 0 and
+payload words after it, and a missing or misplaced word, or a masked crossing at
+the header position, takes it down.
 
 The CRC runs over the payload words as they arrive and is compared with the
-header after the eighth word. The running register holds only the part of the
-CRC that the payload words contribute, which starts at zero and stays zero
-while the words are zero. Because the CRC is linear, the part of ``CRC_INIT``
-after eight words is a constant, and it is added to the result at the
-compare. The header crossing number is compared with the crossing of the slot
-when the header is accepted. At that word the verdict of the frame (good, CRC
-error, crossing mismatch or down) is stored for the buffer of the crossing.
+header after the eighth word. At that word the verdict of the frame (good, CRC
+error, crossing mismatch or down) is stored for the buffer of the crossing. The
+header crossing number is compared with the crossing of the slot when the header
+is accepted. The running CRC register holds only the part that the payload words
+contribute, which starts at zero and stays zero while the words are zero. The
+CRC is linear, so the part of ``CRC_INIT`` after eight words is a constant
+(``ZERO_PAYLOAD_CRC``), and it is added to the result at the compare.
 
 Buffers and release
 -------------------
@@ -187,4 +187,5 @@ crossing-counter wrap at skew 0. Random traffic follows on a fixed seed.
 
 Throughout the run, the receiver of a link that is masked in both banks and is
 down must keep its input word, header registers, nonzero flags, tower data and
-header phases from one cycle to the next. The test fails if no such link is offered a nonzero word.
+header phases from one cycle to the next. The test fails if no such link is
+offered a nonzero word.
