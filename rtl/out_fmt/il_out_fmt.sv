@@ -7,17 +7,17 @@ module il_out_fmt
     localparam int unsigned REGION_ROWS = (ROWS - 2 * HALO) / 2,
     localparam int unsigned REGIONS = REGION_ROWS * REGION_ROWS
 ) (
-    input  logic                              clk,
-    input  logic                              rst,
-    il_slot_if.unit                           slot,
-    il_cfg_if.unit                            cfg,
-    il_col_if.sink                            column,
-    il_eg_if.sink                             region,
-    il_sum_if.sink                            sum,
-    il_obj_if.sink                            objects,
-    output logic [OUT_LINKS-1:0][WORD_W-1:0]  obj_data,
-    output logic                              obj_valid,
-    output logic                              obj_sof
+    input  logic                                       clk,
+    input  logic                                       rst,
+           il_slot_if.unit                             slot,
+           il_cfg_if.unit                              cfg,
+           il_col_if.sink                              column,
+           il_eg_if.sink                               region,
+           il_sum_if.sink                              sum,
+           il_obj_if.sink                              objects,
+    output logic           [OUT_LINKS-1:0][WORD_W-1:0] obj_data,
+    output logic                                       obj_valid,
+    output logic                                       obj_sof
 );
 
   localparam int unsigned ENTRIES = 4;
@@ -43,24 +43,24 @@ module il_out_fmt
   typedef logic [PAYLOAD-1:0][WORD_W-1:0] payload_t;
 
   // per-crossing collection, indexed by slot index
-  tag_t                                      entry_tag        [ENTRIES];
-  logic                                      entry_seen       [ENTRIES];
-  logic [LINKS-1:0]                          entry_bad        [ENTRIES];
-  logic [REGION_ROWS-1:0][REGION_CODE_W-1:0] entry_code       [ENTRIES][REGION_ROWS];
-  logic                                      entry_has_regions[ENTRIES];
-  logic                                      entry_has_sum    [ENTRIES];
-  logic [TOTAL_ET_W-1:0]                     entry_total      [ENTRIES];
-  logic signed [MISSING_W-1:0]               entry_missing_x  [ENTRIES];
-  logic signed [MISSING_W-1:0]               entry_missing_y  [ENTRIES];
-  logic                                      entry_sum_sat    [ENTRIES];
-  logic                                      entry_has_objects[ENTRIES];
-  eg_object_t [EG_OBJECTS-1:0]               entry_eg         [ENTRIES];
-  jet_object_t [JET_OBJECTS-1:0]             entry_jet        [ENTRIES];
+  tag_t                                             entry_tag        [ENTRIES];
+  logic                                             entry_seen       [ENTRIES];
+  logic        [      LINKS-1:0]                    entry_bad        [ENTRIES];
+  logic        [REGION_ROWS-1:0][REGION_CODE_W-1:0] entry_code       [ENTRIES] [REGION_ROWS];
+  logic                                             entry_has_regions[ENTRIES];
+  logic                                             entry_has_sum    [ENTRIES];
+  logic        [ TOTAL_ET_W-1:0]                    entry_total      [ENTRIES];
+  logic signed [  MISSING_W-1:0]                    entry_missing_x  [ENTRIES];
+  logic signed [  MISSING_W-1:0]                    entry_missing_y  [ENTRIES];
+  logic                                             entry_sum_sat    [ENTRIES];
+  logic                                             entry_has_objects[ENTRIES];
+  eg_object_t  [ EG_OBJECTS-1:0]                    entry_eg         [ENTRIES];
+  jet_object_t [JET_OBJECTS-1:0]                    entry_jet        [ENTRIES];
 
-  logic [ENTRY_W-1:0] column_entry;
-  logic [ENTRY_W-1:0] region_entry;
-  logic [ENTRY_W-1:0] sum_entry;
-  logic [ENTRY_W-1:0] objects_entry;
+  logic        [    ENTRY_W-1:0]                    column_entry;
+  logic        [    ENTRY_W-1:0]                    region_entry;
+  logic        [    ENTRY_W-1:0]                    sum_entry;
+  logic        [    ENTRY_W-1:0]                    objects_entry;
 
   assign column_entry  = column.tag.slot[ENTRY_W-1:0];
   assign region_entry  = region.tag.slot[ENTRY_W-1:0];
@@ -206,8 +206,9 @@ module il_out_fmt
     total = entry_has_sum[frame_entry] ? entry_total[frame_entry] : '0;
     sum_sat = entry_has_sum[frame_entry] && entry_sum_sat[frame_entry];
     total_overflow = |total[TOTAL_ET_W-1:OUT_SUM_W];
-    payload_next[WORD_TOTAL] = {10'd0, total_overflow, sum_sat,
-                                total_overflow ? TOTAL_LIMIT : total[OUT_SUM_W-1:0]};
+    payload_next[WORD_TOTAL] = {
+      10'd0, total_overflow, sum_sat, total_overflow ? TOTAL_LIMIT : total[OUT_SUM_W-1:0]
+    };
     if (entry_has_sum[frame_entry]) begin
       payload_next[WORD_MISSING_X] = limit_missing(entry_missing_x[frame_entry], sum_sat);
       payload_next[WORD_MISSING_Y] = limit_missing(entry_missing_y[frame_entry], sum_sat);
@@ -234,17 +235,17 @@ module il_out_fmt
   end
 
   // assembled frame
-  payload_t                      payload;
-  logic [OUT_LINKS-1:0][CRC_W-1:0] payload_crc;
-  logic [BCID_W-1:0]             frame_bcid;
-  logic [HDR_STATUS_W-1:0]       frame_status;
-  logic                          frame_pending;
-  logic                          frame_ready;
+  payload_t                               payload;
+  logic     [   OUT_LINKS-1:0][CRC_W-1:0] payload_crc;
+  logic     [      BCID_W-1:0]            frame_bcid;
+  logic     [HDR_STATUS_W-1:0]            frame_status;
+  logic                                   frame_pending;
+  logic                                   frame_ready;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       frame_pending <= 1'b0;
-      frame_ready <= 1'b0;
+      frame_ready   <= 1'b0;
     end else begin
       if (slot.running && slot.phase == PHASE_ASSEMBLE) begin
         frame_pending <= frame_due;
@@ -263,10 +264,12 @@ module il_out_fmt
     if (slot.running && slot.phase == PHASE_ASSEMBLE && frame_due) begin
       payload <= payload_next;
       frame_bcid <= entry_tag[frame_entry].bcid + BCID_W'(LATENCY_SLOTS);
-      frame_status <= {cfg.bank[entry_tag[frame_entry].epoch].selfcheck,
-                       entry_tag[frame_entry].epoch,
-                       flagged_next,
-                       |entry_bad[frame_entry]};
+      frame_status <= {
+        cfg.bank[entry_tag[frame_entry].epoch].selfcheck,
+        entry_tag[frame_entry].epoch,
+        flagged_next,
+        |entry_bad[frame_entry]
+      };
     end
   end
 
@@ -285,7 +288,7 @@ module il_out_fmt
 
   // transmission
   payload_t                  send_payload;
-  logic [WORD_INDEX_W:0]     send_word;
+  logic     [WORD_INDEX_W:0] send_word;
   logic                      sending;
   logic                      launch;
 
@@ -299,22 +302,22 @@ module il_out_fmt
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      sending <= 1'b0;
+      sending   <= 1'b0;
       send_word <= '0;
       obj_valid <= 1'b0;
-      obj_sof <= 1'b0;
-      obj_data <= '0;
+      obj_sof   <= 1'b0;
+      obj_data  <= '0;
     end else if (launch) begin
-      sending <= 1'b1;
+      sending   <= 1'b1;
       send_word <= 1;
       obj_valid <= 1'b1;
-      obj_sof <= 1'b1;
+      obj_sof   <= 1'b1;
       for (int link = 0; link < OUT_LINKS; link++) begin
         obj_data[link] <= {frame_bcid, frame_status, payload_crc[link]};
       end
     end else if (sending) begin
       obj_valid <= 1'b1;
-      obj_sof <= 1'b0;
+      obj_sof   <= 1'b0;
       for (int link = 0; link < OUT_LINKS; link++) begin
         obj_data[link] <= send_payload[link*PAYLOAD_WORDS+int'(send_word)-1];
       end
@@ -324,8 +327,8 @@ module il_out_fmt
       send_word <= send_word + 1;
     end else begin
       obj_valid <= 1'b0;
-      obj_sof <= 1'b0;
-      obj_data <= '0;
+      obj_sof   <= 1'b0;
+      obj_data  <= '0;
     end
   end
 
