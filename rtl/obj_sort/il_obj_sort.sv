@@ -133,7 +133,27 @@ module il_obj_sort
   always_ff @(posedge clk) begin
     if (pair) begin
       objects.tag <= eg_tag;
-      for (int unsigned slot = 0; slot < EG_OBJECTS; slot++) begin
+    end
+  end
+
+  // an object slot loads only with an object or to clear a held one, and reads zero after reset
+  logic [ EG_OBJECTS-1:0] eg_load;
+  logic [JET_OBJECTS-1:0] jet_load;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < EG_OBJECTS; slot++) begin
+      eg_load[slot] = pair && (eg_list[slot].valid || objects.eg[slot].valid);
+    end
+    for (int unsigned slot = 0; slot < JET_OBJECTS; slot++) begin
+      jet_load[slot] = pair && (jet_list[slot].valid || objects.jet[slot].valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < EG_OBJECTS; slot++) begin
+      if (rst) begin
+        objects.eg[slot] <= '0;
+      end else if (eg_load[slot]) begin
         objects.eg[slot] <= '0;
         if (eg_list[slot].valid) begin
           objects.eg[slot].valid <= 1'b1;
@@ -143,7 +163,11 @@ module il_obj_sort
           objects.eg[slot].et <= eg_list[slot].et;
         end
       end
-      for (int unsigned slot = 0; slot < JET_OBJECTS; slot++) begin
+    end
+    for (int unsigned slot = 0; slot < JET_OBJECTS; slot++) begin
+      if (rst) begin
+        objects.jet[slot] <= '0;
+      end else if (jet_load[slot]) begin
         objects.jet[slot] <= '0;
         if (jet_list[slot].valid) begin
           objects.jet[slot].valid <= 1'b1;

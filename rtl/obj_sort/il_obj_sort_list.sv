@@ -37,6 +37,10 @@ module il_obj_sort_list
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic logic filled(entry_t entry);
+    return entry[WIDTH-1];
+  endfunction
+
   // bitonic sort: layer to (block, distance)
   function automatic int unsigned sort_block(int unsigned layer);
     int unsigned count = 0;
@@ -162,8 +166,11 @@ module il_obj_sort_list
   end
 
   // group sort, two layers per stage
+  localparam logic [JET_INDEX_W-1:0] LAST_COLUMN = JET_INDEX_W'(BEATS - 1);
+
   group_t                   sort_entries[SORT_STAGES+1];
   logic                     sort_valid  [SORT_STAGES+1];
+  logic                     sort_live   [SORT_STAGES+1];
   tag_t                     sort_tag    [SORT_STAGES+1];
   logic   [JET_INDEX_W-1:0] sort_column [SORT_STAGES+1];
 
@@ -171,6 +178,14 @@ module il_obj_sort_list
     sort_entries[0] = '0;
     for (int unsigned slot = 0; slot < GROUP; slot++) begin
       sort_entries[0][slot] = in_entries[slot];
+    end
+  end
+
+  // the group holds a candidate
+  always_comb begin
+    sort_live[0] = 1'b0;
+    for (int unsigned slot = 0; slot < GROUP_SIZE; slot++) begin
+      sort_live[0] = sort_live[0] || filled(sort_entries[0][slot]);
     end
   end
 
@@ -200,9 +215,32 @@ module il_obj_sort_list
 
     always_ff @(posedge clk) begin
       if (sort_valid[stage]) begin
-        sort_entries[stage+1] <= layered;
-        sort_tag[stage+1] <= sort_tag[stage];
+        sort_live[stage+1]   <= sort_live[stage];
         sort_column[stage+1] <= sort_column[stage];
+      end
+      if (sort_valid[stage] && sort_column[stage] == LAST_COLUMN) begin
+        sort_tag[stage+1] <= sort_tag[stage];
+      end
+    end
+
+    // An entry loads only to take a candidate or to clear a held one, so an empty
+    // entry stays all zero. The reset sets that up, because the networks compare it.
+    logic [GROUP_SIZE-1:0] load;
+
+    always_comb begin
+      for (int unsigned slot = 0; slot < GROUP_SIZE; slot++) begin
+        load[slot] = sort_valid[stage] &&
+            (filled(layered[slot]) || filled(sort_entries[stage+1][slot]));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int unsigned slot = 0; slot < GROUP_SIZE; slot++) begin
+        if (rst) begin
+          sort_entries[stage+1][slot] <= '0;
+        end else if (load[slot]) begin
+          sort_entries[stage+1][slot] <= layered[slot];
+        end
       end
     end
   end
@@ -213,15 +251,21 @@ module il_obj_sort_list
   list_t                   group_padded;
   list_t                   run_first;
   logic                    run_list;
+  logic                    run_start;
+  logic                    run_change;
   logic  [JET_INDEX_W-1:0] run_column;
 
   assign run_column = sort_column[SORT_STAGES];
   assign run_list   = BEATS > 1 ? run_column[0] : 1'b0;
+  assign run_start  = run_column <= JET_INDEX_W'(1);
+
+  // a group without a candidate leaves its list as it is, unless the list starts afresh
+  assign run_change = sort_valid[SORT_STAGES] && (sort_live[SORT_STAGES] || run_start);
 
   always_comb begin
     running_start = '0;
     group_padded  = '0;
-    if (run_column > JET_INDEX_W'(1)) begin
+    if (!run_start) begin
       for (int unsigned slot = 0; slot < KEEP; slot++) begin
         running_start[slot] = running[run_list][slot];
       end
@@ -234,6 +278,7 @@ module il_obj_sort_list
   end
 
   logic  run_valid;
+  logic  run_write;
   logic  run_last;
   logic  run_target;
   tag_t  run_tag;
@@ -253,23 +298,54 @@ module il_obj_sort_list
 
   always_ff @(posedge clk) begin
     if (sort_valid[SORT_STAGES]) begin
-      run_partial <= run_first;
+      run_write  <= run_change;
       run_target <= run_list;
+      run_last   <= run_column == JET_INDEX_W'(BEATS - 1);
+    end
+    if (sort_valid[SORT_STAGES] && run_column == LAST_COLUMN) begin
       run_tag <= sort_tag[SORT_STAGES];
-      run_last <= run_column == JET_INDEX_W'(BEATS - 1);
+    end
+  end
+
+  logic [LIST_SIZE-1:0] run_load;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < LIST_SIZE; slot++) begin
+      run_load[slot] = run_change && (filled(run_first[slot]) || filled(run_partial[slot]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < LIST_SIZE; slot++) begin
+      if (rst) begin
+        run_partial[slot] <= '0;
+      end else if (run_load[slot]) begin
+        run_partial[slot] <= run_first[slot];
+      end
     end
   end
 
   assign run_merged = merge_rest(run_partial, RUN_FOLDED, 1, 2);
 
-  // The running lists are read behind the column index, which a merge network can
-  // fold in, so they are reset and hold no start-up X.
+  logic [1:0][KEEP-1:0] running_load;
+
+  always_comb begin
+    for (int unsigned list = 0; list < 2; list++) begin
+      for (int unsigned slot = 0; slot < KEEP; slot++) begin
+        running_load[list][slot] = run_valid && run_write && run_target == list[0] &&
+            (filled(run_merged[slot]) || filled(running[list][slot]));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int unsigned list = 0; list < 2; list++) begin
-      if (rst) begin
-        running[list] <= '0;
-      end else if (run_valid && run_target == list[0]) begin
-        running[list] <= run_merged[KEEP-1:0];
+      for (int unsigned slot = 0; slot < KEEP; slot++) begin
+        if (rst) begin
+          running[list][slot] <= '0;
+        end else if (running_load[list][slot]) begin
+          running[list][slot] <= run_merged[slot];
+        end
       end
     end
   end
@@ -326,8 +402,26 @@ module il_obj_sort_list
 
   always_ff @(posedge clk) begin
     if (final_valid) begin
-      result_partial <= final_first;
       result_tag <= final_tag;
+    end
+  end
+
+  logic [LIST_SIZE-1:0] partial_load;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < LIST_SIZE; slot++) begin
+      partial_load[slot] = final_valid &&
+          (filled(final_first[slot]) || filled(result_partial[slot]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < LIST_SIZE; slot++) begin
+      if (rst) begin
+        result_partial[slot] <= '0;
+      end else if (partial_load[slot]) begin
+        result_partial[slot] <= final_first[slot];
+      end
     end
   end
 
@@ -344,8 +438,25 @@ module il_obj_sort_list
 
   always_ff @(posedge clk) begin
     if (result_load) begin
-      out_entries <= result_merged[KEEP-1:0];
       out_tag <= result_tag;
+    end
+  end
+
+  logic [KEEP-1:0] out_load;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < KEEP; slot++) begin
+      out_load[slot] = result_load && (filled(result_merged[slot]) || filled(out_entries[slot]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < KEEP; slot++) begin
+      if (rst) begin
+        out_entries[slot] <= '0;
+      end else if (out_load[slot]) begin
+        out_entries[slot] <= result_merged[slot];
+      end
     end
   end
 

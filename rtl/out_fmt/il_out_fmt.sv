@@ -139,10 +139,40 @@ module il_out_fmt
     end
   end
 
+  // An object loads only when it or the held one is valid. The reset clears the valid
+  // flags, which the load enables read.
+  logic [ENTRIES-1:0][ EG_OBJECTS-1:0] eg_load;
+  logic [ENTRIES-1:0][JET_OBJECTS-1:0] jet_load;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      for (int object = 0; object < EG_OBJECTS; object++) begin
+        eg_load[entry][object] = objects.valid && objects_entry == ENTRY_W'(entry) &&
+            (objects.eg[object].valid || entry_eg[entry][object].valid);
+      end
+      for (int object = 0; object < JET_OBJECTS; object++) begin
+        jet_load[entry][object] = objects.valid && objects_entry == ENTRY_W'(entry) &&
+            (objects.jet[object].valid || entry_jet[entry][object].valid);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (objects.valid) begin
-      entry_eg[objects_entry]  <= objects.eg;
-      entry_jet[objects_entry] <= objects.jet;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      for (int object = 0; object < EG_OBJECTS; object++) begin
+        if (rst) begin
+          entry_eg[entry][object] <= '0;
+        end else if (eg_load[entry][object]) begin
+          entry_eg[entry][object] <= objects.eg[object];
+        end
+      end
+      for (int object = 0; object < JET_OBJECTS; object++) begin
+        if (rst) begin
+          entry_jet[entry][object] <= '0;
+        end else if (jet_load[entry][object]) begin
+          entry_jet[entry][object] <= objects.jet[object];
+        end
+      end
     end
   end
 
@@ -260,9 +290,29 @@ module il_out_fmt
     end
   end
 
+  // A payload word loads only when it or the held word is nonzero, so the zero words of a
+  // quiet crossing hold still. The reset gives the held words their zero.
+  logic [PAYLOAD-1:0] payload_load;
+
+  always_comb begin
+    for (int word = 0; word < PAYLOAD; word++) begin
+      payload_load[word] = slot.running && slot.phase == PHASE_ASSEMBLE && frame_due &&
+          (payload_next[word] != '0 || payload[word] != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int word = 0; word < PAYLOAD; word++) begin
+      if (rst) begin
+        payload[word] <= '0;
+      end else if (payload_load[word]) begin
+        payload[word] <= payload_next[word];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (slot.running && slot.phase == PHASE_ASSEMBLE && frame_due) begin
-      payload <= payload_next;
       frame_bcid <= entry_tag[frame_entry].bcid + BCID_W'(LATENCY_SLOTS);
       frame_status <= {
         cfg.bank[entry_tag[frame_entry].epoch].selfcheck,
@@ -294,9 +344,21 @@ module il_out_fmt
 
   assign launch = slot.running && slot.phase == PHASE_LAUNCH && frame_ready;
 
+  logic [PAYLOAD-1:0] send_load;
+
+  always_comb begin
+    for (int word = 0; word < PAYLOAD; word++) begin
+      send_load[word] = launch && (payload[word] != '0 || send_payload[word] != '0);
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (launch) begin
-      send_payload <= payload;
+    for (int word = 0; word < PAYLOAD; word++) begin
+      if (rst) begin
+        send_payload[word] <= '0;
+      end else if (send_load[word]) begin
+        send_payload[word] <= payload[word];
+      end
     end
   end
 
@@ -306,21 +368,14 @@ module il_out_fmt
       send_word <= '0;
       obj_valid <= 1'b0;
       obj_sof   <= 1'b0;
-      obj_data  <= '0;
     end else if (launch) begin
       sending   <= 1'b1;
       send_word <= 1;
       obj_valid <= 1'b1;
       obj_sof   <= 1'b1;
-      for (int link = 0; link < OUT_LINKS; link++) begin
-        obj_data[link] <= {frame_bcid, frame_status, payload_crc[link]};
-      end
     end else if (sending) begin
       obj_valid <= 1'b1;
       obj_sof   <= 1'b0;
-      for (int link = 0; link < OUT_LINKS; link++) begin
-        obj_data[link] <= send_payload[link*PAYLOAD_WORDS+int'(send_word)-1];
-      end
       if (send_word == (WORD_INDEX_W + 1)'(PAYLOAD_WORDS)) begin
         sending <= 1'b0;
       end
@@ -328,7 +383,40 @@ module il_out_fmt
     end else begin
       obj_valid <= 1'b0;
       obj_sof   <= 1'b0;
-      obj_data  <= '0;
+    end
+  end
+
+  // link words
+  logic [OUT_LINKS-1:0][WORD_W-1:0] data_next;
+
+  always_comb begin
+    for (int link = 0; link < OUT_LINKS; link++) begin
+      if (launch) begin
+        data_next[link] = {frame_bcid, frame_status, payload_crc[link]};
+      end else if (sending) begin
+        data_next[link] = send_payload[link*PAYLOAD_WORDS+int'(send_word)-1];
+      end else begin
+        data_next[link] = '0;
+      end
+    end
+  end
+
+  // a link word loads only when it or the word on the link is nonzero
+  logic [OUT_LINKS-1:0] data_load;
+
+  always_comb begin
+    for (int link = 0; link < OUT_LINKS; link++) begin
+      data_load[link] = data_next[link] != '0 || obj_data[link] != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int link = 0; link < OUT_LINKS; link++) begin
+      if (rst) begin
+        obj_data[link] <= '0;
+      end else if (data_load[link]) begin
+        obj_data[link] <= data_next[link];
+      end
     end
   end
 
