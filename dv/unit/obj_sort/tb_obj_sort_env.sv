@@ -527,6 +527,40 @@ module tb_obj_sort_env
     drain();
   endtask
 
+`ifdef ACTIVITY_COUNT
+  // entry, list, object and tag flip-flops with their load enable high, full build only
+  localparam int unsigned TAG_W = $bits(tag_t);
+  localparam int unsigned EG_ENTRY_W = 2 + CLUSTER_ET_W + REGION_INDEX_W + REGION_CODE_W;
+  localparam int unsigned JET_ENTRY_W = 2 + WINDOW_ET_W + JET_INDEX_W;
+
+  logic            activity_on = 1'b0;
+  longint unsigned activity_sum = 0;
+  int unsigned     activity_cycles = 0;
+
+  `define LIST_LOADS(list, width) ( \
+      ($countones(dut.list.g_sort[0].load) + $countones(dut.list.g_sort[1].load) + \
+       $countones(dut.list.g_sort[2].load) + $countones(dut.list.run_load) + \
+       $countones(dut.list.running_load) + $countones(dut.list.partial_load) + \
+       $countones(dut.list.out_load)) * (width) + TAG_W * ( \
+       32'(dut.list.sort_valid[0] && dut.list.sort_column[0] == BEATS - 1) + \
+       32'(dut.list.sort_valid[1] && dut.list.sort_column[1] == BEATS - 1) + \
+       32'(dut.list.sort_valid[2] && dut.list.sort_column[2] == BEATS - 1) + \
+       32'(dut.list.sort_valid[3] && dut.list.sort_column[3] == BEATS - 1) + \
+       32'(dut.list.run_valid && dut.list.run_last) + 32'(dut.list.final_valid) + \
+       32'(dut.list.result_load)))
+
+  if (REGION_ROWS == 8) begin : g_activity
+    always @(posedge clk) begin
+      if (activity_on) begin
+        activity_sum += 64'(`LIST_LOADS(u_eg_list, EG_ENTRY_W) + `LIST_LOADS(u_jet_list, JET_ENTRY_W) +
+            TAG_W * 32'(dut.pair) + $countones(dut.eg_load) * $bits(eg_object_t) +
+            $countones(dut.jet_load) * $bits(jet_object_t));
+        activity_cycles++;
+      end
+    end
+  end
+`endif
+
   initial begin
     done = 1'b0;
     errors = 0;
@@ -539,6 +573,19 @@ module tb_obj_sort_env
     eg_next  = cycle + 2;
     jet_next = eg_next;
 
+`ifdef ACTIVITY_COUNT
+    // about 5% of the regions and jet positions hold a candidate, at the chip's pace
+    activity_on = 1'b1;
+    for (int unsigned k = 0; k < 200; k++) begin
+      queue(random_crossing("low occupancy", 5, 5, 4000, 100000), CHIP_PACE, -3);
+    end
+    drain();
+    activity_on = 1'b0;
+    if (activity_cycles != 0) begin
+      $display("activity: %0d cycles, %0.1f flip-flops loaded per cycle", activity_cycles,
+               real'(activity_sum) / real'(activity_cycles));
+    end
+`else
     directed();
 
     // random keys at the chip's pace, at full rate aligned and skewed, and scattered
@@ -566,6 +613,8 @@ module tb_obj_sort_env
     reset_case(BEATS / 2);
     reset_case(BEATS + 2);
     repeat (20) @(negedge clk);
+
+`endif
 
     if (crossings_checked == 0 || eg_seen == 0 || jets_seen == 0) begin
       errors++;

@@ -167,6 +167,50 @@ module tb_out_fmt;
     end
   end
 
+`ifdef ACTIVITY_COUNT
+  // a quiet crossing: good links, few region codes, objects and small sums
+  initial begin
+    #0;
+    for (int n = 0; n < CROSSINGS; n++) begin
+      crossing[n].valid = 1'b1;
+      for (int l = 0; l < LINKS; l++) crossing[n].status[l] = LINK_GOOD;
+      for (int r = 0; r < REGIONS; r++) crossing[n].code[r] = ($urandom % 20 == 0) ? 3'($urandom) : '0;
+      crossing[n].total = 22'($urandom % 2000);
+      crossing[n].missing_x = 25'(int'($urandom % 500) - 250);
+      crossing[n].missing_y = 25'(int'($urandom % 500) - 250);
+      crossing[n].sum_sat = 1'b0;
+      for (int i = 0; i < EG_OBJECTS; i++) begin
+        crossing[n].eg[i] = (i < int'($urandom % 4)) ? eg_object_t'({1'b1, 24'($urandom)}) : '0;
+      end
+      for (int i = 0; i < JET_OBJECTS; i++) begin
+        crossing[n].jet[i] = (i < int'($urandom % 2)) ? jet_object_t'({1'b1, 26'($urandom)}) : '0;
+      end
+    end
+  end
+
+  // flip-flops with their load enable high, those without an enable every cycle
+  localparam int unsigned FREE_FLOPS = 25;
+  localparam int unsigned SUM_FLOPS = TOTAL_ET_W + 2 * MISSING_W + 1;
+  longint unsigned activity_sum = 0;
+  int unsigned activity_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      activity_sum += 64'(FREE_FLOPS + $countones(dut.data_load) * WORD_W +
+          (column.valid && column.group == '0 ? $bits(tag_t) + LINKS : 0) +
+          (region.valid ? REGION_ROWS * REGION_CODE_W : 0) + (sum.valid ? SUM_FLOPS : 0) +
+          $countones(dut.eg_load) * $bits(eg_object_t) + $countones(dut.jet_load) * $bits(jet_object_t) +
+          $countones(dut.payload_load) * WORD_W + (slot.phase == 4'd4 && dut.frame_due ? BCID_W + HDR_STATUS_W : 0) +
+          (slot.phase == 4'd5 && dut.frame_pending ? OUT_LINKS * CRC_W : 0) +
+          $countones(dut.send_load) * WORD_W);
+      activity_cycles++;
+    end
+  end
+
+  final $display("activity: %0d cycles, %0.1f flip-flops loaded per cycle", activity_cycles,
+                 real'(activity_sum) / real'(activity_cycles));
+`endif
+
   // slot timing as ctl presents it
   int slot_number = 0;
   int phase_count = 0;
