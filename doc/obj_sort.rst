@@ -106,19 +106,57 @@ the two last beats of its crossing, measured by ``make test-obj_sort``:
 Power
 -----
 
-Pipeline registers load only with a valid beat, the running lists only when
-they are written, the held list only when it is finished, and the ``objects``
-data only when a pair is taken.
+Every entry register has a load enable of its own. At the beat of its stage
+an entry loads only when the entry arriving or the entry held is valid, so a
+stage that holds an empty entry and receives another keeps its clock gate
+shut. Because an empty entry is loaded as zero and the networks only move
+entries, a held entry with a clear valid bit is always zero, and the
+comparators see exactly the values that a register loaded in every beat
+would hold.
+
+A group without a candidate cannot change a running list, so the run stage
+and the running lists load only for a group with at least one valid entry,
+or for columns 0 and 1, which start the lists afresh. A flag travels with
+each group through the sort stages to tell the run stage. The tags of the
+sort and run stages load only with the last beat of a crossing, which is the
+only one whose tag is read. The ``objects`` tag loads with every pair, and
+each ``objects`` slot loads only when the slot taken or the slot held is
+valid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Registers
+     - Load enable, per entry or slot
+   * - sort stages
+     - beat of the stage, and the arriving or the held entry valid
+   * - run stage (``run_partial``)
+     - beat with a candidate in the group or of column 0 or 1, and the
+       arriving or the held entry valid
+   * - running lists
+     - write of the list from such a beat, and the arriving or the held entry
+       valid
+   * - final and result stages (``result_partial``, ``out_entries``)
+     - finished crossing, and the arriving or the held entry valid
+   * - ``objects.eg``, ``objects.jet``
+     - pair taken, and the slot taken or the slot held valid
+   * - stage tags
+     - last beat of the crossing
+
+Synthesis puts each entry, 25 flip-flops for e/γ and 27 for jets, behind a
+clock gate of its own. The figures of ``make synth BLOCK=il_obj_sort`` are in
+the synthesis notes.
 
 Reset
 -----
 
 Reset clears the valid flag of every stage and of both held lists, so entries
-in flight and a finished list not yet taken are dropped. Entries, running lists
-and ``objects`` data are not reset. The valid bit of an entry is part of the
-entry and is written with every beat, so it is never read before it is loaded.
-A crossing must start again from column 0 after reset, because the running
-lists are not cleared and only columns 0 and 1 start them afresh.
+in flight and a finished list not yet taken are dropped. It also clears every
+entry of the stages, the running lists, the held lists and the ``objects``
+slots, which sets up the rule that an entry with a clear valid bit is zero.
+The tags, columns and the group flags are not reset, because they are read
+only behind a stage valid flag. A crossing must start again from column 0
+after reset.
 
 Checker
 -------
@@ -161,3 +199,8 @@ with the jet stream three cycles ahead, at the full rate of one beat per cycle
 per stream with the streams aligned and skewed by up to seven cycles either way,
 and scattered with random gaps. Reset is applied at the first beat, in the
 middle and past the end of a crossing's beats, with earlier crossings in flight.
+
+Built with ``+define+ACTIVITY_COUNT``, the testbench runs 200 crossings at the
+chip's pace instead, with a candidate at about 5% of the regions and jet
+positions, and prints the average number of entry, list, object and tag
+flip-flops of the full build whose load enable is high in a cycle.
