@@ -103,7 +103,7 @@ make pnr           # layout with the OpenROAD flow, of the reduced build or of o
 | the six monitoring tests (links, hot towers, self-check, spy buffer, injection, reset) | every frame and register read as the model | 997 of 997 frames exact, 7,470 register accesses as the model, at most 2 wait states | `make test TESTS="top/monitor_links top/monitor_hot top/monitor_selfcheck top/monitor_spy top/monitor_inject top/monitor_reset"` |
 | a working day at once: occupancy shifts, menu retunes, link faults, accepts with backpressure, monitoring reads and clears, a restart | every frame, event, read and `irq` check as the model | 4,000 of 4,000 frames exact, 96 events and 165 records exact, 2,987 register accesses, 479 `irq` checks | `make test TESTS=top/soak` |
 | RTL coverage, all tests | 90% of lines and branches, every cover point | 98.1% of lines (2,333 of 2,377), 98.6% of branches (977 of 991), 31 of 31 cover points hit, from the 74 simulation tests of the CI run | `make ci` (coverage phase) |
-| mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
+| mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 5 proved equivalent by eqy, 2 waived, before the entry load enables of il_obj_sort and il_out_fmt; since then the six rows of those units give 5 killed (M03 among them, at seed 1) and M24 proved equivalent | `make mutants` |
 | CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 3,148 s (52.5 minutes) with 4 proof and 4 simulation jobs, passed, missed: the machine also ran a layout and two netlist power replays for most of the run (lint 391 s, elab 333 s, test 1,130 s with 75 tests, coverage 5 s, mutants 889 s, formal 3,140 s with 27 tasks, of which `ro_order records` alone took 3,123 s). The last run on a machine without other work took 1,309 s with 70 tests and 25 tasks | `make ci` |
 | CI disk peak, `make ci` on a fresh clone with 2 simulation jobs and 1 proof job | fits the free disk that `.ci/run` checks for (5 GiB) | 1.25 GiB in the repository, 0.65 GiB of it compiler cache (10.3 GiB before the mutant copies, passed test builds and proof models were deleted once read) | `make ci` |
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.7% (22.443 mW over 47.005 mW) on the whole design, missed; the SRAM macros take 8.5 mW in both tests (6.3 mW leakage), and without them the ratio is 36.1% (sources before the il_ctl load enable change) | `make power` |
@@ -319,6 +319,8 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   the wrappers' X assertions cannot fire.
 - Of the 30 mutant rows, two are waived, the most the rules allow. M09 only
   reads a buffer index that the receiver never selects. M03 reads the e/γ
-  list one past its last object, which no simulation can see and which
-  synthesis leaves undefined, so its eqy proof fails. `unit/out_fmt` killed
-  M03 until the region codes of il_out_fmt were stored by column.
+  list one past its last object, which synthesis leaves undefined, so its eqy
+  proof fails. Verilator gives that read a random value under `--x-assign
+  unique`, so `unit/out_fmt` kills M03 only when the value drawn has its valid
+  bit set. On the current sources that is so at seeds 1 and 4, and M03
+  survives at seeds 2, 3, 5 and 6. The waiver is kept for that reason.
