@@ -168,17 +168,20 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   free clock down to 52), and the data registers read behind a flag are reset.
   None of this has been measured by `make power`. Counted from the clock gates
   and flip-flops they remove, these changes save about 1.36 mW at 5% and 0.81 mW
-  at full occupancy, which would still leave the ratio near 45.6%.
+  at full occupancy, which would still leave the ratio near 45.6%. Since then
+  the entries of il_obj_sort and the payload words of il_out_fmt load only when
+  they or the held value are valid or nonzero, which `make power` has not
+  measured either. That change adds 158 clock gates to il_obj_sort and 141 to
+  il_out_fmt, and every one of them is clocked in every cycle.
 - Some registers still have no usable load enable and so no clock gate: small
   groups in il_mon, 64 flip-flops of il_ro_buf in groups below eight (sequencer
   states, row and crossing counters, and the output queue head, which synthesis
   moves into the read port of its array), 27 of il_ctl (the slot phase,
   running, stop and fast-command sample registers, which change in every cycle
   of a running slot, groups below eight in the commit sequencer and the
-  restart drain, and the four bits of the second link-mask word) and 153 of
-  il_out_fmt (128 of
-  them `obj_data`, which changes in every cycle of a frame). Figures from `make
-  synth BLOCK=il_<unit>`.
+  restart drain, and the four bits of the second link-mask word) and 33 of
+  il_out_fmt (control flags and the send counter). Figures from `make synth
+  BLOCK=il_<unit>`.
 - In il_lnk_rx the valid, start-of-frame, state and position registers (eight
   flip-flops a link) are not gated. The input word of a link masked in only one
   bank still loads at phase 8, because the epoch of the next slot is not known
