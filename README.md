@@ -137,7 +137,11 @@ of their own, and `make synth BLOCK=il_mon` reports 112,668 cells, 19,299
 flip-flops and 1,572 gates (52 of them on the free clock) with +168.0 ps, and
 `make synth BLOCK=il_lnk_rx` 91,372 cells and 1,265 gates with +243.9 ps,
 both standing alone with the chip's port delays on every port. il_twr_cal has
-no synthesis figure on its current sources.
+no synthesis figure on its current sources. With the entry load enables of
+il_obj_sort and il_out_fmt, `make synth BLOCK=il_obj_sort` reports 43,526
+cells, 4,649 flip-flops and 176 clock gates with 4,584 flip-flops behind them
+and +647.8 ps, and `make synth BLOCK=il_out_fmt` reports 23,079 cells, 5,241
+flip-flops and 188 gates with 5,208 behind them and +623.4 ps.
 
 The readout run in `make test` is the same test at 10,000 crossings
 (`top/readout` 271 events and 500 records, `top/readout_full_occupancy` 228
