@@ -7,17 +7,17 @@ module il_out_fmt
     localparam int unsigned REGION_ROWS = (ROWS - 2 * HALO) / 2,
     localparam int unsigned REGIONS = REGION_ROWS * REGION_ROWS
 ) (
-    input  logic                              clk,
-    input  logic                              rst,
-    il_slot_if.unit                           slot,
-    il_cfg_if.unit                            cfg,
-    il_col_if.sink                            column,
-    il_eg_if.sink                             region,
-    il_sum_if.sink                            sum,
-    il_obj_if.sink                            objects,
-    output logic [OUT_LINKS-1:0][WORD_W-1:0]  obj_data,
-    output logic                              obj_valid,
-    output logic                              obj_sof
+    input  logic                                       clk,
+    input  logic                                       rst,
+           il_slot_if.unit                             slot,
+           il_cfg_if.unit                              cfg,
+           il_col_if.sink                              column,
+           il_eg_if.sink                               region,
+           il_sum_if.sink                              sum,
+           il_obj_if.sink                              objects,
+    output logic           [OUT_LINKS-1:0][WORD_W-1:0] obj_data,
+    output logic                                       obj_valid,
+    output logic                                       obj_sof
 );
 
   localparam int unsigned ENTRIES = 4;
@@ -43,24 +43,24 @@ module il_out_fmt
   typedef logic [PAYLOAD-1:0][WORD_W-1:0] payload_t;
 
   // per-crossing collection, indexed by slot index
-  tag_t                                      entry_tag        [ENTRIES];
-  logic                                      entry_seen       [ENTRIES];
-  logic [LINKS-1:0]                          entry_bad        [ENTRIES];
-  logic [REGION_ROWS-1:0][REGION_CODE_W-1:0] entry_code       [ENTRIES][REGION_ROWS];
-  logic                                      entry_has_regions[ENTRIES];
-  logic                                      entry_has_sum    [ENTRIES];
-  logic [TOTAL_ET_W-1:0]                     entry_total      [ENTRIES];
-  logic signed [MISSING_W-1:0]               entry_missing_x  [ENTRIES];
-  logic signed [MISSING_W-1:0]               entry_missing_y  [ENTRIES];
-  logic                                      entry_sum_sat    [ENTRIES];
-  logic                                      entry_has_objects[ENTRIES];
-  eg_object_t [EG_OBJECTS-1:0]               entry_eg         [ENTRIES];
-  jet_object_t [JET_OBJECTS-1:0]             entry_jet        [ENTRIES];
+  tag_t                                             entry_tag        [ENTRIES];
+  logic                                             entry_seen       [ENTRIES];
+  logic        [      LINKS-1:0]                    entry_bad        [ENTRIES];
+  logic        [REGION_ROWS-1:0][REGION_CODE_W-1:0] entry_code       [ENTRIES] [REGION_ROWS];
+  logic                                             entry_has_regions[ENTRIES];
+  logic                                             entry_has_sum    [ENTRIES];
+  logic        [ TOTAL_ET_W-1:0]                    entry_total      [ENTRIES];
+  logic signed [  MISSING_W-1:0]                    entry_missing_x  [ENTRIES];
+  logic signed [  MISSING_W-1:0]                    entry_missing_y  [ENTRIES];
+  logic                                             entry_sum_sat    [ENTRIES];
+  logic                                             entry_has_objects[ENTRIES];
+  eg_object_t  [ EG_OBJECTS-1:0]                    entry_eg         [ENTRIES];
+  jet_object_t [JET_OBJECTS-1:0]                    entry_jet        [ENTRIES];
 
-  logic [ENTRY_W-1:0] column_entry;
-  logic [ENTRY_W-1:0] region_entry;
-  logic [ENTRY_W-1:0] sum_entry;
-  logic [ENTRY_W-1:0] objects_entry;
+  logic        [    ENTRY_W-1:0]                    column_entry;
+  logic        [    ENTRY_W-1:0]                    region_entry;
+  logic        [    ENTRY_W-1:0]                    sum_entry;
+  logic        [    ENTRY_W-1:0]                    objects_entry;
 
   assign column_entry  = column.tag.slot[ENTRY_W-1:0];
   assign region_entry  = region.tag.slot[ENTRY_W-1:0];
@@ -139,10 +139,40 @@ module il_out_fmt
     end
   end
 
+  // An object loads only when it or the held one is valid. The reset clears the valid
+  // flags, which the load enables read.
+  logic [ENTRIES-1:0][ EG_OBJECTS-1:0] eg_load;
+  logic [ENTRIES-1:0][JET_OBJECTS-1:0] jet_load;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      for (int object = 0; object < EG_OBJECTS; object++) begin
+        eg_load[entry][object] = objects.valid && objects_entry == ENTRY_W'(entry) &&
+            (objects.eg[object].valid || entry_eg[entry][object].valid);
+      end
+      for (int object = 0; object < JET_OBJECTS; object++) begin
+        jet_load[entry][object] = objects.valid && objects_entry == ENTRY_W'(entry) &&
+            (objects.jet[object].valid || entry_jet[entry][object].valid);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (objects.valid) begin
-      entry_eg[objects_entry]  <= objects.eg;
-      entry_jet[objects_entry] <= objects.jet;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      for (int object = 0; object < EG_OBJECTS; object++) begin
+        if (rst) begin
+          entry_eg[entry][object] <= '0;
+        end else if (eg_load[entry][object]) begin
+          entry_eg[entry][object] <= objects.eg[object];
+        end
+      end
+      for (int object = 0; object < JET_OBJECTS; object++) begin
+        if (rst) begin
+          entry_jet[entry][object] <= '0;
+        end else if (jet_load[entry][object]) begin
+          entry_jet[entry][object] <= objects.jet[object];
+        end
+      end
     end
   end
 
@@ -206,8 +236,9 @@ module il_out_fmt
     total = entry_has_sum[frame_entry] ? entry_total[frame_entry] : '0;
     sum_sat = entry_has_sum[frame_entry] && entry_sum_sat[frame_entry];
     total_overflow = |total[TOTAL_ET_W-1:OUT_SUM_W];
-    payload_next[WORD_TOTAL] = {10'd0, total_overflow, sum_sat,
-                                total_overflow ? TOTAL_LIMIT : total[OUT_SUM_W-1:0]};
+    payload_next[WORD_TOTAL] = {
+      10'd0, total_overflow, sum_sat, total_overflow ? TOTAL_LIMIT : total[OUT_SUM_W-1:0]
+    };
     if (entry_has_sum[frame_entry]) begin
       payload_next[WORD_MISSING_X] = limit_missing(entry_missing_x[frame_entry], sum_sat);
       payload_next[WORD_MISSING_Y] = limit_missing(entry_missing_y[frame_entry], sum_sat);
@@ -234,17 +265,17 @@ module il_out_fmt
   end
 
   // assembled frame
-  payload_t                      payload;
-  logic [OUT_LINKS-1:0][CRC_W-1:0] payload_crc;
-  logic [BCID_W-1:0]             frame_bcid;
-  logic [HDR_STATUS_W-1:0]       frame_status;
-  logic                          frame_pending;
-  logic                          frame_ready;
+  payload_t                               payload;
+  logic     [   OUT_LINKS-1:0][CRC_W-1:0] payload_crc;
+  logic     [      BCID_W-1:0]            frame_bcid;
+  logic     [HDR_STATUS_W-1:0]            frame_status;
+  logic                                   frame_pending;
+  logic                                   frame_ready;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       frame_pending <= 1'b0;
-      frame_ready <= 1'b0;
+      frame_ready   <= 1'b0;
     end else begin
       if (slot.running && slot.phase == PHASE_ASSEMBLE) begin
         frame_pending <= frame_due;
@@ -259,14 +290,36 @@ module il_out_fmt
     end
   end
 
+  // A payload word loads only when it or the held word is nonzero, so the zero words of a
+  // quiet crossing hold still. The reset gives the held words their zero.
+  logic [PAYLOAD-1:0] payload_load;
+
+  always_comb begin
+    for (int word = 0; word < PAYLOAD; word++) begin
+      payload_load[word] = slot.running && slot.phase == PHASE_ASSEMBLE && frame_due &&
+          (payload_next[word] != '0 || payload[word] != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int word = 0; word < PAYLOAD; word++) begin
+      if (rst) begin
+        payload[word] <= '0;
+      end else if (payload_load[word]) begin
+        payload[word] <= payload_next[word];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (slot.running && slot.phase == PHASE_ASSEMBLE && frame_due) begin
-      payload <= payload_next;
       frame_bcid <= entry_tag[frame_entry].bcid + BCID_W'(LATENCY_SLOTS);
-      frame_status <= {cfg.bank[entry_tag[frame_entry].epoch].selfcheck,
-                       entry_tag[frame_entry].epoch,
-                       flagged_next,
-                       |entry_bad[frame_entry]};
+      frame_status <= {
+        cfg.bank[entry_tag[frame_entry].epoch].selfcheck,
+        entry_tag[frame_entry].epoch,
+        flagged_next,
+        |entry_bad[frame_entry]
+      };
     end
   end
 
@@ -285,47 +338,85 @@ module il_out_fmt
 
   // transmission
   payload_t                  send_payload;
-  logic [WORD_INDEX_W:0]     send_word;
+  logic     [WORD_INDEX_W:0] send_word;
   logic                      sending;
   logic                      launch;
 
   assign launch = slot.running && slot.phase == PHASE_LAUNCH && frame_ready;
 
+  logic [PAYLOAD-1:0] send_load;
+
+  always_comb begin
+    for (int word = 0; word < PAYLOAD; word++) begin
+      send_load[word] = launch && (payload[word] != '0 || send_payload[word] != '0);
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (launch) begin
-      send_payload <= payload;
+    for (int word = 0; word < PAYLOAD; word++) begin
+      if (rst) begin
+        send_payload[word] <= '0;
+      end else if (send_load[word]) begin
+        send_payload[word] <= payload[word];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      sending <= 1'b0;
+      sending   <= 1'b0;
       send_word <= '0;
       obj_valid <= 1'b0;
-      obj_sof <= 1'b0;
-      obj_data <= '0;
+      obj_sof   <= 1'b0;
     end else if (launch) begin
-      sending <= 1'b1;
+      sending   <= 1'b1;
       send_word <= 1;
       obj_valid <= 1'b1;
-      obj_sof <= 1'b1;
-      for (int link = 0; link < OUT_LINKS; link++) begin
-        obj_data[link] <= {frame_bcid, frame_status, payload_crc[link]};
-      end
+      obj_sof   <= 1'b1;
     end else if (sending) begin
       obj_valid <= 1'b1;
-      obj_sof <= 1'b0;
-      for (int link = 0; link < OUT_LINKS; link++) begin
-        obj_data[link] <= send_payload[link*PAYLOAD_WORDS+int'(send_word)-1];
-      end
+      obj_sof   <= 1'b0;
       if (send_word == (WORD_INDEX_W + 1)'(PAYLOAD_WORDS)) begin
         sending <= 1'b0;
       end
       send_word <= send_word + 1;
     end else begin
       obj_valid <= 1'b0;
-      obj_sof <= 1'b0;
-      obj_data <= '0;
+      obj_sof   <= 1'b0;
+    end
+  end
+
+  // link words
+  logic [OUT_LINKS-1:0][WORD_W-1:0] data_next;
+
+  always_comb begin
+    for (int link = 0; link < OUT_LINKS; link++) begin
+      if (launch) begin
+        data_next[link] = {frame_bcid, frame_status, payload_crc[link]};
+      end else if (sending) begin
+        data_next[link] = send_payload[link*PAYLOAD_WORDS+int'(send_word)-1];
+      end else begin
+        data_next[link] = '0;
+      end
+    end
+  end
+
+  // a link word loads only when it or the word on the link is nonzero
+  logic [OUT_LINKS-1:0] data_load;
+
+  always_comb begin
+    for (int link = 0; link < OUT_LINKS; link++) begin
+      data_load[link] = data_next[link] != '0 || obj_data[link] != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int link = 0; link < OUT_LINKS; link++) begin
+      if (rst) begin
+        obj_data[link] <= '0;
+      end else if (data_load[link]) begin
+        obj_data[link] <= data_next[link];
+      end
     end
   end
 
