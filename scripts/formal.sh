@@ -6,6 +6,24 @@ export TMPDIR=/tmp
 out=build/formal
 jobs=${JOBS:-2}
 limit=${FORMAL_TIMEOUT:-3600}
+
+# FORMAL_DEPTH=ci runs each bounded task at the CI depth that its .sby file
+# gives next to the full depth, where the two differ
+export FORMAL_DEPTH=${FORMAL_DEPTH:-full}
+if [ "$FORMAL_DEPTH" != full ] && [ "$FORMAL_DEPTH" != ci ]; then
+  echo "error: FORMAL_DEPTH is $FORMAL_DEPTH, expected full or ci"
+  exit 1
+fi
+
+# proofs at once, also limited by memory: half of it for the proofs, at most
+# FORMAL_TASK_GB (the largest task's peak, rounded up) for each
+task_gb=${FORMAL_TASK_GB:-2}
+memory_gb=$(awk '/^MemTotal:/ { print int($2 / 1048576) }' /proc/meminfo 2>/dev/null || echo 0)
+if [ "${memory_gb:-0}" -gt 0 ]; then
+  memory_jobs=$((memory_gb / 2 / task_gb))
+  [ "$memory_jobs" -lt 1 ] && memory_jobs=1
+  [ "$jobs" -gt "$memory_jobs" ] && jobs=$memory_jobs
+fi
 mkdir -p "$out"
 previous=""
 [ -f "$out/results.tsv" ] && previous=$(cat "$out/results.tsv")
@@ -103,7 +121,7 @@ fi
 # a task passes only with PASS in its status file, so a time-out, an unknown or a crash fails
 prove() {
   local file=$1 name=$2 task=$3 mode=$4 depth=$5
-  local work=$out/$name log result seconds code=0 status
+  local work=$out/$name log result seconds cpu code=0 status
   local arguments=("$file")
   if [ "$task" != "-" ]; then
     work=$out/${name}_$task
@@ -114,6 +132,9 @@ prove() {
   seconds=$SECONDS
   timeout -k 60 "$limit" sby -f -d "$work" "${arguments[@]}" >"$log" 2>&1 || code=$?
   seconds=$((SECONDS - seconds))
+  # processor time of yosys and the engines, as the summary of sby gives it
+  cpu=$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' "$log" | tail -n 1)
+  cpu=${cpu:-0}
   status=$(cut -d' ' -f1 "$work/status" 2>/dev/null || true)
   if [ "$code" -eq 124 ] || [ "$code" -eq 137 ]; then
     result="FAIL time-out after $limit s"
@@ -123,12 +144,13 @@ prove() {
     result="FAIL status ${status:-missing}, exit code $code"
   fi
   if [ "$mode" = prove ]; then
-    line="$name $task ($mode, $depth, $seconds s)"
+    line="$name $task ($mode, $depth, $seconds s, $cpu s of processor time)"
   else
-    line="$name $task ($mode, depth $depth, $seconds s)"
+    line="$name $task ($mode, depth $depth, $seconds s, $cpu s of processor time)"
   fi
   echo "$result" >"$work.result"
-  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$name" "$task" "$mode" "$depth" "$seconds" "$result" >"$work.tsv"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$name" "$task" "$mode" "$depth" "$seconds" "$cpu" "$result" \
+    >"$work.tsv"
   if [ "$result" = PASS ]; then
     # a passed task keeps its logs, status and cover traces, the models and sources take the disk
     find "$work" ! -type d ! -name '*.log' ! -name '*.txt' ! -name '*.xml' ! -name '*.vcd' \
@@ -174,7 +196,7 @@ plan=$(awk -F'\t' -v previous="$previous" -v slow="$slow" '
   { key = $2 " " $3; print (key in seconds ? seconds[key] : 0) "\t" NR "\t" $0 }
 ' <<<"$plan" | sort -t$'\t' -k1,1nr -k2,2n | cut -f3-)
 
-echo "formal: $(wc -l <<<"$plan") tasks, $jobs at once, time limit $limit s per task"
+echo "formal: $(wc -l <<<"$plan") tasks at $FORMAL_DEPTH depth, $jobs at once, time limit $limit s per task"
 start=$SECONDS
 running=0
 while IFS=$'\t' read -r file name task mode depth tools; do
@@ -189,7 +211,8 @@ wait
 
 passed=0
 failed=0
-printf 'proof\ttask\tmode\tdepth\tseconds\tresult\n' >"$out/results.tsv"
+cpu_total=0
+printf 'proof\ttask\tmode\tdepth\tseconds\tcpu\tresult\n' >"$out/results.tsv"
 while IFS=$'\t' read -r file name task mode depth tools; do
   work=$out/$name
   [ "$task" != "-" ] && work=$out/${name}_$task
@@ -198,9 +221,14 @@ while IFS=$'\t' read -r file name task mode depth tools; do
   else
     failed=$((failed + 1))
   fi
-  cat "$work.tsv" >>"$out/results.tsv" 2>/dev/null || printf '%s\t%s\t%s\t%s\t\tFAIL no result\n' \
-    "$name" "$task" "$mode" "$depth" >>"$out/results.tsv"
+  if [ -f "$work.tsv" ]; then
+    cpu_total=$((cpu_total + $(cut -f6 "$work.tsv")))
+    cat "$work.tsv" >>"$out/results.tsv"
+  else
+    printf '%s\t%s\t%s\t%s\t\t\tFAIL no result\n' "$name" "$task" "$mode" "$depth" >>"$out/results.tsv"
+  fi
 done <<<"$plan"
 
-echo "formal: $passed passed, $failed failed in $((SECONDS - start)) s" | tee "$out/summary.txt"
+echo "formal: $passed passed, $failed failed in $((SECONDS - start)) s ($cpu_total s of processor time, $FORMAL_DEPTH depth)" |
+  tee "$out/summary.txt"
 [ "$failed" -eq 0 ]

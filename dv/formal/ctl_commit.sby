@@ -1,5 +1,6 @@
-# The bmc task probes a bit chosen by the solver, to depth 36. Each pdr task
-# probes one fixed bit and is unbounded.
+# The bmc task probes a bit chosen by the solver, to depth 36 in make formal and
+# 24 in CI (FORMAL_DEPTH=ci). Each pdr task probes one fixed bit and is
+# unbounded.
 [tasks]
 bmc
 bit0 pdr
@@ -9,8 +10,12 @@ bit1290 pdr
 
 [options]
 bmc: mode bmc
-bmc: depth 36
 pdr: mode prove
+--pycode-begin--
+import os
+if task == "bmc":
+    output("depth 24" if os.environ.get("FORMAL_DEPTH") == "ci" else "depth 36")
+--pycode-end--
 
 [engines]
 bmc: abc bmc3

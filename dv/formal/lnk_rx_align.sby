@@ -1,5 +1,8 @@
 # Bounded proofs. Payload words 3 to 8 lie outside the reduced grid, so wide4
-# repeats the check with COLS = 24 on il_ctl and il_lnk_rx alone.
+# repeats the check with COLS = 24 on il_ctl and il_lnk_rx alone. Each task has
+# its full depth (make formal) and its CI depth (FORMAL_DEPTH=ci), because the
+# three fixed links at 45 cycles do not fit the CI budget. 36 cycles reach the
+# release of the second crossing, not the buffer reuse of the fourth.
 [tasks]
 link0
 link4
@@ -9,11 +12,14 @@ wide4
 
 [options]
 mode bmc
-link0: depth 45
-link4: depth 45
-link8: depth 45
-any: depth 30
-wide4: depth 36
+--pycode-begin--
+import os
+ci = os.environ.get("FORMAL_DEPTH") == "ci"
+for name, full, reduced in (("link0", 45, 36), ("link4", 45, 36), ("link8", 45, 36),
+                            ("any", 30, 30), ("wide4", 36, 30)):
+    if task == name:
+        output(f"depth {reduced if ci else full}")
+--pycode-end--
 
 [engines]
 abc bmc3

@@ -7,8 +7,14 @@
 # Readout records section of doc/verification.rst). An accept at cycle 37 then
 # sends its last record beat at cycle 73. contents compares the records of one
 # slot chosen by the solver with its release, and cover checks only the last
-# step. Every task is bounded. No unbounded engine was run on this harness, and
-# abc bmc3 takes longer for every further cycle with events in flight.
+# step, with il_ro_buf_cover_guide steering the solver to that event. Every
+# task is bounded. No unbounded engine was run on this harness, and abc bmc3
+# takes longer for every further cycle with events in flight.
+#
+# Each bounded task has its full depth (make formal) and its CI depth
+# (FORMAL_DEPTH=ci). At 54 cycles records and contents end before the first
+# record beat, so in CI records checks events without records and contents
+# checks no record.
 # il_ro_buf_clock_gate.sv replaces il_clock_gate, see there.
 [tasks]
 bmc
@@ -23,12 +29,16 @@ small: mode bmc
 records: mode bmc
 contents: mode bmc
 cover: mode cover
-bmc: depth 17
-small: depth 18
-records: depth 74
-contents: depth 74
 cover: depth 74
 cover: skip 73
+--pycode-begin--
+import os
+ci = os.environ.get("FORMAL_DEPTH") == "ci"
+for name, full, reduced in (("bmc", 17, 16), ("small", 18, 17), ("records", 74, 54),
+                            ("contents", 74, 54)):
+    if task == name:
+        output(f"depth {reduced if ci else full}")
+--pycode-end--
 
 [engines]
 bmc: abc bmc3
@@ -42,7 +52,7 @@ bmc: read_slang -f ro_order.f
 small: read_slang -G DERAND_EVENTS=1 -f ro_order.f
 records: read_slang -G DERAND_EVENTS=1 -G RECORDS=1 -f ro_order.f
 contents: read_slang -G DERAND_EVENTS=1 -G RECORDS=1 -G CONTENTS=1 -f contents.f
-cover: read_slang -G DERAND_EVENTS=1 -G RECORDS=1 -G CONTENTS=1 -f ro_order.f
+cover: read_slang -G DERAND_EVENTS=1 -G RECORDS=1 -G CONTENTS=1 -f ro_order.f il_ro_buf_cover_guide.sv guide_bind.sv
 prep -top il_ro_buf_harness
 
 [files]
@@ -52,6 +62,7 @@ dv/formal/il_ro_buf_harness.sv
 dv/formal/il_ro_buf_record_prop.sv
 dv/formal/il_ro_buf_prop.sv
 dv/formal/il_ro_buf_prop_bind.sv
+dv/formal/il_ro_buf_cover_guide.sv
 
 [file ro_order.f]
 --no-synthesis-define
@@ -84,3 +95,13 @@ il_ro_buf_clock_gate.sv
 il_ro_buf_record_prop.sv
 il_ro_buf_harness.sv
 --top il_ro_buf_harness
+
+[file guide_bind.sv]
+bind il_ro_buf_harness il_ro_buf_cover_guide u_cover_guide (
+    .clk       (clk),
+    .rst       (rst),
+    .slot_start(slot_start),
+    .tag       (tag),
+    .accept    (accept),
+    .bank      (bank)
+);
