@@ -288,6 +288,16 @@ rtl/build_formal.f`` in its script. A proof that includes a gated clock needs
 ``multiclock on``. ``bash scripts/formal.sh <file> ...`` runs only the named
 files, and a named file that does not exist is an error.
 
+``FORMAL_DEPTH`` selects the depth of the bounded tasks. ``full``, the
+default, runs each task at the depth that its ``.sby`` file states, and ``ci``
+runs it at the CI depth given next to it, where the two differ. The ``.sby``
+file picks the depth in a ``--pycode-begin--`` block that reads
+``FORMAL_DEPTH`` from the environment, so ``sby --dumpcfg`` shows the depth
+that will run. Any other value of ``FORMAL_DEPTH`` is an error. The number of
+tasks at once is ``JOBS``, lowered where needed so that half of the memory of
+the machine (``MemTotal``) gives each task ``FORMAL_TASK_GB`` (2 by default,
+above the largest peak measured).
+
 A task passes only when SymbiYosys writes ``PASS`` into its status file. These
 fail the target:
 
@@ -301,7 +311,8 @@ fail the target:
   which is stopped.
 
 Each task prints one line with its mode, its depth (``unbounded`` for
-``prove``), its run time and its result. The log of a task is
+``prove``), its run time, its processor time from the summary of ``sby`` and
+its result. The last line gives the totals and the depth mode. The log of a task is
 ``build/formal/<name>_<task>.log``, and ``build/formal/results.tsv`` holds the
 same lines as a table. Once a task has passed, its work folder keeps only the
 SymbiYosys logs, the status files and the cover traces. The models and the
@@ -417,7 +428,7 @@ simulation chain, which runs the tests, the coverage report and ``make
 mutants-ci`` one after the other. The cores of the machine, or ``JOBS`` when
 given, are split in half between the proofs and the simulation chain, with at
 most four simulation jobs. ``CI_FORMAL_JOBS`` and ``CI_TEST_JOBS`` set the
-split directly. The tests run on the coverage build in ``build/test``, and the
+split directly. The proofs run at their CI depth (``FORMAL_DEPTH=ci``). The tests run on the coverage build in ``build/test``, and the
 mutants are built with the same options, so that each mutant finds the files
 it does not change in the compiler cache (``build/ccache``). Unit testbenches
 are built with ``--output-groups 0``, one object file per C++ file. Each phase

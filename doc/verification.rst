@@ -1213,9 +1213,8 @@ is left out of the proofs on ``il_l1calo``.
 Results
 ~~~~~~~
 
-Depth is the number of cycles from the reset cycle on. Bounded tasks use
-``abc bmc3``. Unbounded tasks use ``abc pdr``, or k-induction in ``smtbmc``
-with yices where the table names it.
+The engine, the depth and the run time of every task are given under
+`Depths and run times`_.
 
 .. list-table::
    :header-rows: 1
@@ -1223,70 +1222,46 @@ with yices where the table names it.
    * - Property
      - Unit
      - Harness (task)
-     - Engine
-     - Depth
      - Result
-     - Run time
      - Concurrent assertion
    * - alignment never mixes crossings, link 0
      - lnk_rx
      - ``il_l1calo_harness`` (``lnk_rx_align`` ``link0``)
-     - abc bmc3
-     - 45
      - pass
-     - 7 min
      - ``il_lnk_rx_prop``: ``released_crossing_started``,
        ``released_good_has_frame``, ``released_good_header``,
        ``released_good_towers``, ``released_bad_zero``
    * - the same, link 4
      - lnk_rx
      - ``il_l1calo_harness`` (``link4``)
-     - abc bmc3
-     - 45
      - pass
-     - 7 min
      - as above
    * - the same, link 8
      - lnk_rx
      - ``il_l1calo_harness`` (``link8``)
-     - abc bmc3
-     - 45
      - pass
-     - 7 min
      - as above
    * - the same, any of the nine links
      - lnk_rx
      - ``il_l1calo_harness`` (``any``)
-     - abc bmc3
-     - 30
      - pass
-     - 8 min
      - as above
    * - the same, link 4 with eight payload words in the grid
      - lnk_rx
      - ``il_lnk_rx_harness``, ``COLS`` = 24 (``wide4``)
-     - abc bmc3
-     - 36
      - pass
-     - 4 min, run alone
      - as above
    * - fixed latency: a header exactly at t(N) + 54 for every crossing and
        at no other time
      - top
      - ``il_l1calo_harness`` (``latency`` ``bmc``)
-     - abc bmc3
-     - 130
      - pass
-     - 3 min
      - ``il_latency_prop``: ``header_exactly_at_latency``,
        ``header_with_valid``, ``no_header_in_reset``
    * - atomic shadow commit, every bit of the settings
      - ctl
      - ``il_ctl_harness`` (``ctl_commit`` ``bmc``)
-     - abc bmc3
-     - 36
      - pass
-     - 8 min
      - ``il_ctl_prop``: ``bank_quiet_in_flight``, ``epoch_fixed_in_slot``,
        ``commit_after_request``, ``shadow_held_while_pending``,
        ``stopped_commit_fills_both``, ``next_crossing_uses_copy``,
@@ -1294,20 +1269,14 @@ with yices where the table names it.
    * - atomic shadow commit, bits 0, 11, 1086 and 1290 of ``cfg_t``
      - ctl
      - ``il_ctl_harness`` (``bit0``, ``bit11``, ``bit1086``, ``bit1290``)
-     - abc pdr
-     - unbounded
      - pass
-     - 1 min each
      - as above
    * - readout in order, nothing lost or duplicated, dropped flag at every gap,
        header slot and W
      - ro_buf
      - ``il_ro_buf_harness`` (``ro_order`` ``bmc``, and ``small`` with
        ``DERAND_EVENTS`` = 1)
-     - abc bmc3
-     - 17 (``bmc``), 18 (``small``)
      - pass
-     - 4 min, 6 min
      - ``il_ro_buf_prop``: ``no_event_invented``, ``header_marked``,
        ``sent_in_accept_order``, ``dropped_flag_at_gap``,
        ``held_within_capacity``, ``header_slot_and_window``;
@@ -1319,10 +1288,7 @@ with yices where the table names it.
      - ro_buf
      - ``il_ro_buf_harness`` with ``RECORDS``, ``DERAND_EVENTS`` = 1
        (``records``)
-     - abc bmc3
-     - 74
      - pass
-     - 9 min
      - ``il_ro_buf_prop``: as above, and ``header_last_only_if_error``,
        ``record_marked``, ``record_of_window_slot``, ``lost_record_empty``,
        ``lost_record_zero_beats``, ``bitmap_counts_towers``,
@@ -1333,10 +1299,7 @@ with yices where the table names it.
      - ro_buf
      - ``il_ro_buf_harness`` with ``RECORDS``, ``DERAND_EVENTS`` = 1
        (``contents``)
-     - abc bmc3
-     - 74
      - pass
-     - 4 min
      - ``il_ro_buf_record_prop``: ``record_after_release``,
        ``record_lost_only_if_overwritten``, ``record_statuses``,
        ``record_bitmap``, ``record_codes``
@@ -1344,35 +1307,23 @@ with yices where the table names it.
      - ro_buf
      - ``il_ro_buf_harness`` with ``RECORDS``, ``DERAND_EVENTS`` = 1
        (``cover``, only step 73 checked)
-     - smtbmc yices
-     - 74
      - both covers reached at cycle 73
-     - 7 min
      - ``event_with_records``, ``watched_record_sent`` (cover)
    * - plane exclusivity: no two planes give an E-flag to one region
      - eg_find
      - ``eg_exclusive`` (``eg_exclusive`` ``prove``)
-     - abc pdr
-     - unbounded
      - pass
-     - 3 s
      - ``eg_exclusive``: ``plane_exclusive``
    * - each plane flags a region in normal mode
      - eg_find
      - ``eg_exclusive`` (``cover``)
-     - smtbmc yices
-     - 20
      - both covers reached at cycle 8
-     - 3 s
      - ``first_plane_flag``, ``last_plane_flag`` (cover)
    * - every monitoring counter stops at 0xFFFFFFFF and never wraps, and a
        clearing write in the cycle of a step leaves the step
      - mon
      - ``il_mon_harness`` (``mon`` ``counters``)
-     - smtbmc yices, k-induction
-     - unbounded (induction length 6)
      - pass
-     - 6 s
      - ``il_mon_counter_prop``, in all 31 counters of the reduced build:
        ``count_held``, ``count_steps``, ``count_stops_at_max``,
        ``count_never_wraps``, ``clear_keeps_step``
@@ -1380,10 +1331,7 @@ with yices where the table names it.
        write, a mismatch in the cycle of the write leaves the bit set
      - mon
      - ``il_mon_harness`` (``selfcheck``)
-     - abc pdr
-     - unbounded
      - pass
-     - 5 s
      - ``il_mon_selfcheck_prop``: ``selfcheck_set_by_mismatch``,
        ``selfcheck_rises_only_by_mismatch``,
        ``selfcheck_cleared_only_by_write``, ``selfcheck_cleared_by_write``,
@@ -1392,10 +1340,7 @@ with yices where the table names it.
        write keeps the map and clears the counts, activity counts never wrap
      - mon
      - ``il_mon_harness`` (``hot``)
-     - smtbmc yices, k-induction
-     - unbounded (induction length 12)
      - pass
-     - 2 min
      - ``il_mon_hot_prop``: ``hot_cause_with_new_tower``,
        ``hot_write_keeps_map``, ``hot_write_clears_counts``,
        ``hot_count_never_wraps``, and for the induction
@@ -1407,10 +1352,7 @@ with yices where the table names it.
        ``SPY_STATUS``, pattern write refusal
      - mon
      - ``il_mon_harness`` (``unit``)
-     - smtbmc yices, k-induction
-     - unbounded (induction length 8)
      - pass
-     - 20 s
      - ``il_mon_prop``: ``link_counter_read``,
        ``link_counter_clear_accepted``, ``link_status_read``,
        ``link_error_after_release``, ``link_error_raised``,
@@ -1424,10 +1366,7 @@ with yices where the table names it.
        the OR of ``IRQ_STATUS & IRQ_ENABLE`` in the same cycle
      - ctl
      - ``il_ctl_harness`` (``mon`` ``irq``)
-     - abc pdr
-     - unbounded
      - pass
-     - 7 s
      - ``il_ctl_irq_prop``: ``irq_is_enabled_status``, ``irq_status_read``,
        ``irq_enable_read``, ``irq_write_accepted``
    * - every control counter holds without a step, steps by one, stops at
@@ -1437,10 +1376,7 @@ with yices where the table names it.
        a deferred resync, a commit and a refused shadow write
      - ctl
      - ``il_ctl_harness`` (``counters`` ``ctl``)
-     - smtbmc yices, k-induction
-     - unbounded (induction length 8)
      - pass
-     - 15 s
      - ``il_reg_counter_prop``, in ``CZ_IGNORED_COUNT``, ``DEFER_COUNT``,
        ``COMMIT_COUNT`` and ``REFUSED_COUNT``: ``count_held``,
        ``count_steps``, ``count_stops_at_max``, ``count_never_wraps``,
@@ -1452,10 +1388,7 @@ with yices where the table names it.
        taken from the unit's event net
      - ro_buf
      - ``il_ro_buf_harness`` with ``RESETS`` (``counters`` ``ro_buf``)
-     - smtbmc yices, k-induction
-     - unbounded (induction length 8)
      - pass
-     - 13 s
      - ``il_reg_counter_prop``, in ``RO_ACCEPT_COUNT``,
        ``RO_DROP_COUNT``, ``RO_WINDOW_ERROR_COUNT`` and
        ``RO_THROTTLE_COUNT``: as above
@@ -1465,10 +1398,7 @@ with yices where the table names it.
      - ro_buf
      - ``il_ro_buf_harness`` with ``RESETS``, ``DERAND_EVENTS`` = 1
        (``counters`` ``ro_buf_causes``)
-     - abc bmc3
-     - 16
      - pass
-     - 58 s
      - ``il_reg_counter_prop`` in the four readout counters, with the cause
        of ``il_ro_buf_counter_prop`` as the step: as above;
        ``il_ro_buf_counter_prop``: ``occupancy_held``,
@@ -1478,12 +1408,188 @@ with yices where the table names it.
      - ro_buf
      - ``il_ro_buf_harness`` with ``RESETS``, ``DERAND_EVENTS`` = 1
        (``counters`` ``ro_buf_cover``)
-     - smtbmc yices
-     - 16
      - all four covers reached, at cycles 7, 3, 5 and 8
-     - 19 s
      - ``drop_caused``, ``window_error_caused``, ``throttle_caused``,
        ``event_released`` (cover)
+
+Depths and run times
+~~~~~~~~~~~~~~~~~~~~
+
+Depth is the number of cycles from the reset cycle on. ``make formal`` runs
+every bounded task to its full depth. ``make ci`` runs the same tasks with
+``FORMAL_DEPTH=ci``, which lowers the depth of the eight bounded tasks that do
+not fit the CI budget of the formal phase, about 40 minutes of one core and
+25 minutes of wall time with four proof jobs. Each
+``.sby`` file gives both depths of such a task side by side. A task at its CI
+depth passes only with ``PASS`` like any other, so a time-out or an undecided
+result fails CI. The other tasks run the same in both modes.
+
+The ``make formal`` times are wall times of earlier ``make formal`` runs on
+the shared machine, except for ``link4``, which was run again at 45 cycles.
+The CI times are processor seconds from the summary of ``sby``, measured by
+``FORMAL_DEPTH=ci bash scripts/formal.sh`` (``wide4`` and ``link4`` by the
+same ``sby`` command with ``FORMAL_DEPTH=ci``) on the shared machine while
+other work kept the load average between 23 and 36 on eight cores, so the
+wall times were five to ten times longer. A task marked not measured was not
+run at its CI depth. The files of those tasks were checked with ``sby
+--dumpcfg`` in both modes. The eight bounded tasks were not run again at their
+full depth after the CI depths were added, and ``make ci`` has not been run
+with them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Depth, ``make formal``
+     - Run time, ``make formal``
+     - Depth, CI
+     - Processor time, CI
+   * - ``lnk_rx_align`` ``link0``, ``link4``, ``link8``
+     - abc bmc3
+     - 45
+     - 7 min each (``link4`` 334 s of processor time)
+     - 36
+     - not measured
+   * - ``lnk_rx_align`` ``any``
+     - abc bmc3
+     - 30
+     - 8 min
+     - 30
+     - not measured
+   * - ``lnk_rx_align`` ``wide4``
+     - abc bmc3
+     - 36
+     - 4 min
+     - 30
+     - 134 s
+   * - ``latency`` ``bmc``
+     - abc bmc3
+     - 130
+     - 3 min
+     - 130
+     - not measured
+   * - ``ctl_commit`` ``bmc``
+     - abc bmc3
+     - 36
+     - 8 min
+     - 24
+     - 228 s
+   * - ``ctl_commit`` ``bit0``, ``bit11``, ``bit1086``, ``bit1290``
+     - abc pdr
+     - unbounded
+     - 1 min each
+     - unbounded
+     - not measured
+   * - ``ro_order`` ``bmc``
+     - abc bmc3
+     - 17
+     - 4 min
+     - 16
+     - 260 s
+   * - ``ro_order`` ``small``
+     - abc bmc3
+     - 18
+     - 6 min
+     - 17
+     - 216 s
+   * - ``ro_order`` ``records``
+     - abc bmc3
+     - 74
+     - 9 min
+     - 54
+     - 137 s
+   * - ``ro_order`` ``contents``
+     - abc bmc3
+     - 74
+     - 4 min
+     - 54
+     - not measured
+   * - ``ro_order`` ``cover``
+     - smtbmc yices
+     - 74, step 73 only
+     - 7 min
+     - 74, step 73 only
+     - not measured
+   * - ``eg_exclusive`` ``prove``
+     - abc pdr
+     - unbounded
+     - 3 s
+     - unbounded
+     - 5 s
+   * - ``eg_exclusive`` ``cover``
+     - smtbmc yices
+     - 20
+     - 3 s
+     - 20
+     - 5 s
+   * - ``mon`` ``counters``
+     - smtbmc yices, k-induction
+     - unbounded, induction length 6
+     - 6 s
+     - the same
+     - not measured
+   * - ``mon`` ``selfcheck``
+     - abc pdr
+     - unbounded
+     - 5 s
+     - unbounded
+     - not measured
+   * - ``mon`` ``hot``
+     - smtbmc yices, k-induction
+     - unbounded, induction length 12
+     - 2 min
+     - the same
+     - not measured
+   * - ``mon`` ``unit``
+     - smtbmc yices, k-induction
+     - unbounded, induction length 8
+     - 20 s
+     - the same
+     - not measured
+   * - ``mon`` ``irq``
+     - abc pdr
+     - unbounded
+     - 7 s
+     - unbounded
+     - not measured
+   * - ``counters`` ``ctl``
+     - smtbmc yices, k-induction
+     - unbounded, induction length 8
+     - 15 s
+     - the same
+     - not measured
+   * - ``counters`` ``ro_buf``
+     - smtbmc yices, k-induction
+     - unbounded, induction length 8
+     - 13 s
+     - the same
+     - not measured
+   * - ``counters`` ``ro_buf_causes``
+     - abc bmc3
+     - 16
+     - 58 s
+     - 16
+     - not measured
+   * - ``counters`` ``ro_buf_cover``
+     - smtbmc yices
+     - 16
+     - 19 s
+     - 16
+     - not measured
+
+The ``cover`` task of ``ro_order`` was also run with assumptions that fix its
+control (crossings in slots 0 to 3, a single accept with W = 1 at the start of
+slot 4, a stream that is always ready and nonzero towers). They only narrow
+the environment, which is allowed for a cover, but both covers were reached
+at step 73 after 415 s of processor time with steps 72 and 73 checked, no less
+than the free cover took before, so the free cover is kept.
+
+Two other engines were tried on the loaded machine and are not used.
+``smtbmc bitwuzla`` was no faster than ``abc bmc3`` over the first 6 steps of
+the ``ctl_commit`` ``bmc`` task and about ten times slower over the first 28
+steps of ``records``. ``abc pdr`` on the commit proof with the solver's bit had
+proved 3 of its 8 assertions when it was stopped after 616 s of wall time.
 
 Alignment
 ~~~~~~~~~
@@ -1898,6 +2004,16 @@ Not covered
 
 * The alignment and commit proofs are bounded, except for the four probed bits
   of the commit proof. The latency proof is bounded.
+* CI runs eight bounded tasks below their full depth (see `Depths and run
+  times`_). There the alignment proof ends six cycles after the release of
+  the first crossing at every skew, before the fourth crossing reuses the
+  buffer of the first, the
+  commit proof with the solver's bit ends at 24 cycles, and the ``records``
+  and ``contents`` tasks end at 54 cycles, before the first record beat. In CI
+  no proof checks a record beat (the ``cover`` task only reaches one), so there
+  records are checked by simulation alone, where ``il_ro_buf_prop`` is bound
+  into every top-level test and the readout tests compare every record with
+  the model. The full depths are reached only by ``make formal``.
 * The readout proofs are bounded. With every input free they end at 17 and
   18 cycles, before the first event with records. Events with records are in
   the proof only in the environment of ``RECORDS`` (see `Readout records`_),
@@ -1923,12 +2039,14 @@ Running
 
 ``make formal`` runs every task of every ``.sby`` file in ``dv/formal``,
 ``JOBS`` tasks at a time, and writes ``build/formal/<name>_<task>.log`` and
-``build/formal/results.tsv``. One file or one task runs from the repository
+``build/formal/results.tsv``. The formal phase of ``make ci`` runs the same
+tasks with ``FORMAL_DEPTH=ci``. One file or one task runs from the repository
 root with
 
 .. code-block:: none
 
    bash scripts/formal.sh dv/formal/latency.sby
+   FORMAL_DEPTH=ci bash scripts/formal.sh dv/formal/ro_order.sby
    sby -f -d build/formal/lnk_rx_align_link4 dv/formal/lnk_rx_align.sby link4
 
 A counterexample trace is ``engine_0/trace.vcd`` in the task folder.

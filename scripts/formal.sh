@@ -16,7 +16,7 @@ if [ "$FORMAL_DEPTH" != full ] && [ "$FORMAL_DEPTH" != ci ]; then
 fi
 
 # proofs at once, also limited by memory: half of it for the proofs, at most
-# FORMAL_TASK_GB (the largest task's peak, rounded up) for each
+# FORMAL_TASK_GB for each, above the largest peak measured (about 0.5 GB)
 task_gb=${FORMAL_TASK_GB:-2}
 memory_gb=$(awk '/^MemTotal:/ { print int($2 / 1048576) }' /proc/meminfo 2>/dev/null || echo 0)
 if [ "${memory_gb:-0}" -gt 0 ]; then
@@ -173,19 +173,21 @@ stop_tasks() {
 }
 trap stop_tasks INT TERM
 
-# longest tasks first, by the times of the last run here or else of the last CI run
-slow="ro_order records 532
-ro_order cover 398
-ro_order small 357
-ctl_commit bmc 345
-ro_order bmc 265
-ro_order contents 241
-lnk_rx_align any 269
-lnk_rx_align link0 220
-lnk_rx_align link4 220
-lnk_rx_align link8 220
-lnk_rx_align wide4 220
-latency bmc 178"
+# longest tasks first, by the times of the last run here or else by processor
+# times at the CI depth
+slow="ro_order cover 400
+lnk_rx_align any 300
+ro_order bmc 260
+ctl_commit bmc 230
+ro_order small 216
+latency bmc 178
+ro_order contents 150
+ro_order records 137
+lnk_rx_align wide4 134
+lnk_rx_align link0 125
+lnk_rx_align link4 125
+lnk_rx_align link8 125
+mon hot 120"
 plan=$(awk -F'\t' -v previous="$previous" -v slow="$slow" '
   BEGIN {
     n = split(slow, lines, "\n")

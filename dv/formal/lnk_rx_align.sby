@@ -1,8 +1,9 @@
 # Bounded proofs. Payload words 3 to 8 lie outside the reduced grid, so wide4
 # repeats the check with COLS = 24 on il_ctl and il_lnk_rx alone. Each task has
 # its full depth (make formal) and its CI depth (FORMAL_DEPTH=ci), because the
-# three fixed links at 45 cycles do not fit the CI budget. 36 cycles reach the
-# release of the second crossing, not the buffer reuse of the fourth.
+# three fixed links at 45 cycles do not fit the CI budget. 36 cycles go six
+# cycles past the release of the first crossing at every skew, but do not
+# reach the fourth crossing, which reuses the buffer of the first.
 [tasks]
 link0
 link4

@@ -7,9 +7,8 @@
 # Readout records section of doc/verification.rst). An accept at cycle 37 then
 # sends its last record beat at cycle 73. contents compares the records of one
 # slot chosen by the solver with its release, and cover checks only the last
-# step, with il_ro_buf_cover_guide steering the solver to that event. Every
-# task is bounded. No unbounded engine was run on this harness, and abc bmc3
-# takes longer for every further cycle with events in flight.
+# step. Every task is bounded. No unbounded engine was run on this harness, and
+# abc bmc3 takes longer for every further cycle with events in flight.
 #
 # Each bounded task has its full depth (make formal) and its CI depth
 # (FORMAL_DEPTH=ci). At 54 cycles records and contents end before the first
@@ -52,7 +51,7 @@ bmc: read_slang -f ro_order.f
 small: read_slang -G DERAND_EVENTS=1 -f ro_order.f
 records: read_slang -G DERAND_EVENTS=1 -G RECORDS=1 -f ro_order.f
 contents: read_slang -G DERAND_EVENTS=1 -G RECORDS=1 -G CONTENTS=1 -f contents.f
-cover: read_slang -G DERAND_EVENTS=1 -G RECORDS=1 -G CONTENTS=1 -f ro_order.f il_ro_buf_cover_guide.sv guide_bind.sv
+cover: read_slang -G DERAND_EVENTS=1 -G RECORDS=1 -G CONTENTS=1 -f ro_order.f
 prep -top il_ro_buf_harness
 
 [files]
@@ -62,7 +61,6 @@ dv/formal/il_ro_buf_harness.sv
 dv/formal/il_ro_buf_record_prop.sv
 dv/formal/il_ro_buf_prop.sv
 dv/formal/il_ro_buf_prop_bind.sv
-dv/formal/il_ro_buf_cover_guide.sv
 
 [file ro_order.f]
 --no-synthesis-define
@@ -95,13 +93,3 @@ il_ro_buf_clock_gate.sv
 il_ro_buf_record_prop.sv
 il_ro_buf_harness.sv
 --top il_ro_buf_harness
-
-[file guide_bind.sv]
-bind il_ro_buf_harness il_ro_buf_cover_guide u_cover_guide (
-    .clk       (clk),
-    .rst       (rst),
-    .slot_start(slot_start),
-    .tag       (tag),
-    .accept    (accept),
-    .bank      (bank)
-);

@@ -232,6 +232,14 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   only by `il_ro_buf_prop` and `il_ro_buf_chk` in simulation. The proof replaces
   the RAM clock gate with an ungated stand-in, as the alignment, latency,
   counter and il_mon proofs do.
+- CI runs eight bounded proof tasks below their full depth, so that the formal
+  phase fits its budget (`FORMAL_DEPTH=ci`). The alignment tasks `link0`,
+  `link4` and `link8` stop at 36 cycles instead of 45, before the fourth
+  crossing reuses the buffer of the first, and `wide4` at 30 instead of 36.
+  `ctl_commit` `bmc` stops at 24 cycles instead of 36, `ro_order` `bmc` and
+  `small` at 16 and 17 instead of 17 and 18, and `records` and `contents` at 54
+  instead of 74, before the first record beat. The full depths are run only by
+  `make formal`.
 - The other proofs are mostly bounded (depths in `doc/verification.rst`), and
   the CRC is left out of the alignment proof. The il_mon proofs (`mon`) are
   unbounded, but the `counters`, `hot` and `unit` tasks prove by k-induction
