@@ -1450,13 +1450,13 @@ with them.
      - 45
      - 7 min each (``link4`` 334 s of processor time)
      - 36
-     - not measured
+     - 174 s (``link4``), the others not measured
    * - ``lnk_rx_align`` ``any``
      - abc bmc3
      - 30
      - 8 min
      - 30
-     - not measured
+     - 514 s
    * - ``lnk_rx_align`` ``wide4``
      - abc bmc3
      - 36
@@ -1504,7 +1504,7 @@ with them.
      - 74
      - 4 min
      - 54
-     - not measured
+     - 71 s
    * - ``ro_order`` ``cover``
      - smtbmc yices
      - 74, step 73 only
@@ -1577,6 +1577,11 @@ with them.
      - 19 s
      - 16
      - not measured
+
+With the earlier times of the tasks not measured, the formal phase at the CI
+depths comes to about 53 minutes of processor time, above its aim of about 40
+minutes, and its longest task is ``any``. Part of the figure comes from the
+load of the machine, which also lengthens processor time.
 
 The ``cover`` task of ``ro_order`` was also run with assumptions that fix its
 control (crossings in slots 0 to 3, a single accept with W = 1 at the start of
