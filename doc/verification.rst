@@ -1450,7 +1450,7 @@ with them.
      - 45
      - 7 min each (``link4`` 334 s of processor time)
      - 36
-     - 174 s (``link4``), the others not measured
+     - 166 s (``link0``), 174 s (``link4``), ``link8`` not measured
    * - ``lnk_rx_align`` ``any``
      - abc bmc3
      - 30
