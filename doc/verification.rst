@@ -1427,14 +1427,12 @@ result fails CI. The other tasks run the same in both modes.
 The ``make formal`` times are wall times of earlier ``make formal`` runs on
 the shared machine, except for ``link4``, which was run again at 45 cycles.
 The CI times are processor seconds from the summary of ``sby``, measured by
-``FORMAL_DEPTH=ci bash scripts/formal.sh`` (``wide4`` by the same ``sby``
-command with ``FORMAL_DEPTH=ci``) on the shared machine while
-other work kept the load average between 23 and 36 on eight cores, so the
-wall times were five to ten times longer. A task marked not measured was not
-run at its CI depth. The files of those tasks were checked with ``sby
---dumpcfg`` in both modes. The eight bounded tasks were not run again at their
-full depth after the CI depths were added, and ``make ci`` has not been run
-with them.
+``FORMAL_DEPTH=ci bash scripts/formal.sh`` on the shared machine while
+other work ran (load average up to 36 on eight cores), so the wall times were
+up to ten times longer. The run of the ``cover`` task was stopped to try the
+variant below, so it has no CI time. The eight bounded tasks were not run
+again at their full depth after the CI depths were added, and ``make ci`` has
+not been run with them.
 
 .. list-table::
    :header-rows: 1
@@ -1462,13 +1460,13 @@ with them.
      - 36
      - 4 min
      - 30
-     - 134 s
+     - 139 s
    * - ``latency`` ``bmc``
      - abc bmc3
      - 130
      - 3 min
      - 130
-     - not measured
+     - 329 s
    * - ``ctl_commit`` ``bmc``
      - abc bmc3
      - 36
@@ -1480,7 +1478,7 @@ with them.
      - unbounded
      - 1 min each
      - unbounded
-     - not measured
+     - 45 s, 53 s, 67 s, 43 s
    * - ``ro_order`` ``bmc``
      - abc bmc3
      - 17
@@ -1510,7 +1508,7 @@ with them.
      - 74, step 73 only
      - 7 min
      - 74, step 73 only
-     - not measured
+     - not measured (stopped)
    * - ``eg_exclusive`` ``prove``
      - abc pdr
      - unbounded
@@ -1522,66 +1520,67 @@ with them.
      - 20
      - 3 s
      - 20
-     - 5 s
+     - 6 s
    * - ``mon`` ``counters``
      - smtbmc yices, k-induction
      - unbounded, induction length 6
      - 6 s
      - the same
-     - not measured
+     - 6 s
    * - ``mon`` ``selfcheck``
      - abc pdr
      - unbounded
      - 5 s
      - unbounded
-     - not measured
+     - 3 s
    * - ``mon`` ``hot``
      - smtbmc yices, k-induction
      - unbounded, induction length 12
      - 2 min
      - the same
-     - not measured
+     - 119 s
    * - ``mon`` ``unit``
      - smtbmc yices, k-induction
      - unbounded, induction length 8
      - 20 s
      - the same
-     - not measured
+     - 25 s
    * - ``mon`` ``irq``
      - abc pdr
      - unbounded
      - 7 s
      - unbounded
-     - not measured
+     - 9 s
    * - ``counters`` ``ctl``
      - smtbmc yices, k-induction
      - unbounded, induction length 8
      - 15 s
      - the same
-     - not measured
+     - 7 s
    * - ``counters`` ``ro_buf``
      - smtbmc yices, k-induction
      - unbounded, induction length 8
      - 13 s
      - the same
-     - not measured
+     - 7 s
    * - ``counters`` ``ro_buf_causes``
      - abc bmc3
      - 16
      - 58 s
      - 16
-     - not measured
+     - 55 s
    * - ``counters`` ``ro_buf_cover``
      - smtbmc yices
      - 16
      - 19 s
      - 16
-     - not measured
+     - 11 s
 
-With the earlier times of the tasks not measured, the formal phase at the CI
-depths comes to about 53 minutes of processor time, above its aim of about 40
-minutes, and its longest task is ``any``. Part of the figure comes from the
-load of the machine, which also lengthens processor time.
+The 26 tasks measured at the CI depth took 2,835 s of processor time, and
+with about 400 s for the ``cover`` task the formal phase comes to about 54
+minutes, above its aim of about 40. Its longest task is ``any``. Part of the
+figure comes from the load of the machine, which also lengthens processor
+time.
 
 The ``cover`` task of ``ro_order`` was also run with assumptions that fix its
 control (crossings in slots 0 to 3, a single accept with W = 1 at the start of
