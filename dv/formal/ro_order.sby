@@ -9,6 +9,11 @@
 # slot chosen by the solver with its release, and cover checks only the last
 # step. Every task is bounded. No unbounded engine was run on this harness, and
 # abc bmc3 takes longer for every further cycle with events in flight.
+#
+# Each bounded task has its full depth (make formal) and its CI depth
+# (FORMAL_DEPTH=ci). At 54 cycles records and contents end before the first
+# record beat, so in CI records checks events without records and contents
+# checks no record.
 # il_ro_buf_clock_gate.sv replaces il_clock_gate, see there.
 [tasks]
 bmc
@@ -23,12 +28,16 @@ small: mode bmc
 records: mode bmc
 contents: mode bmc
 cover: mode cover
-bmc: depth 17
-small: depth 18
-records: depth 74
-contents: depth 74
 cover: depth 74
 cover: skip 73
+--pycode-begin--
+import os
+ci = os.environ.get("FORMAL_DEPTH") == "ci"
+for name, full, reduced in (("bmc", 17, 16), ("small", 18, 17), ("records", 74, 54),
+                            ("contents", 74, 54)):
+    if task == name:
+        output(f"depth {reduced if ci else full}")
+--pycode-end--
 
 [engines]
 bmc: abc bmc3
