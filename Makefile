@@ -136,7 +136,7 @@ ci-elab:
 	@$(call ci_phase,elab,$(MAKE) --no-print-directory elab)
 
 ci-formal:
-	@$(call ci_phase,formal,$(MAKE) --no-print-directory formal JOBS=$(CI_FORMAL_JOBS))
+	@$(call ci_phase,formal,FORMAL_DEPTH=ci $(MAKE) --no-print-directory formal JOBS=$(CI_FORMAL_JOBS))
 
 # the tests run on the coverage build, whose data the coverage report then reads, and the
 # mutants are built the same way so that they find the test build in the compiler cache. The
