@@ -204,10 +204,16 @@ Each testbench is built by
 
    verilator --binary --timing --assert --x-assign unique --x-initial unique
              --timescale 1ns/1ps -Wno-fatal --output-split 4000
-             --output-split-cfuncs 400 -CFLAGS -O1 -f <tb.f> --top-module <top>
+             --output-split-cfuncs 400 -CFLAGS <OPT> -f <tb.f> --top-module <top>
              --build-jobs <JOBS>
 
-and run from its own folder with ``+verilator+rand+reset+2`` and
+with ``-O1`` for the top-level testbenches, whose tests run for minutes, and
+``-O0`` and ``--output-groups 0`` for the unit testbenches, which run for
+seconds. At ``-O0`` a unit build, which every mutant of the unit repeats, takes
+about a third less processor time (``unit/jet_find`` and ``unit/obj_sort``
+together: 243 s of user time against 391 s at ``-O1``, built with two jobs
+and no compiler cache on the loaded machine). A testbench is
+run from its own folder with ``+verilator+rand+reset+2`` and
 ``+verilator+seed+<SEED>`` (``SEED`` defaults to 1). ``--timescale`` applies
 only to modules without their own time unit. Lint warnings do not stop a test
 build. The testbenches are not part of ``make lint``.

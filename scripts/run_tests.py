@@ -47,8 +47,12 @@ VERILATOR_FLAGS = [
     # large unrolled units make single C++ files that take gcc many minutes at -Os
     "--output-split", "4000",
     "--output-split-cfuncs", "400",
-    "-CFLAGS", "-O1",
 ]
+# The top-level tests run for minutes and are compiled at -O1. A unit testbench runs for
+# seconds, and at -O0 its build, which the mutants repeat, takes about a third less processor
+# time.
+TOP_OPTIMIZATION = ["-CFLAGS", "-O1"]
+UNIT_OPTIMIZATION = ["-CFLAGS", "-O0"]
 # set by --verilator-flags, for example the coverage build
 EXTRA_FLAGS = []
 # process groups of the builds and runs in progress
@@ -98,7 +102,8 @@ def discover():
         # one object file per C++ file, so that a mutant build finds every file it did not change
         # in the compiler cache
         bench = Bench(f"tb_{name}{variant}", f"tb_{name}", command_file, command_file.parent / "gen.sh",
-                      OUT / "bin" / f"tb_{name}{variant}", verilator_options=["--output-groups", "0"])
+                      OUT / "bin" / f"tb_{name}{variant}",
+                      verilator_options=["--output-groups", "0", *UNIT_OPTIMIZATION])
         plan.benches[bench.name] = bench
         plan.tests.append(Test(f"unit/{name}{variant}", bench, [], OUT / "unit" / f"{name}{variant}"))
 
@@ -126,7 +131,8 @@ def discover():
             names.append(text)
         if names:
             bench = Bench(bench_name, "tb_l1calo", TOP_DIR / command_file, TOP_DIR / "gen.sh",
-                          OUT / "bin" / bench_name, generator_options=list(options))
+                          OUT / "bin" / bench_name, generator_options=list(options),
+                          verilator_options=list(TOP_OPTIMIZATION))
             plan.benches[bench.name] = bench
             for name in names:
                 plan.tests.append(Test(f"{prefix}/{name}", bench, [f"+test={name}"],
