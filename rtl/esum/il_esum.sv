@@ -120,6 +120,8 @@ module il_esum
   logic [LANES-1:0] live_2;
   logic [LANES-1:0] saturated_2;
   logic [LANES-1:0][COLUMN_SUM_W-1:0] column_sum_2;
+  logic [LANES-1:0][TRIG_W-1:0] cos_factor_2;
+  logic [LANES-1:0][TRIG_W-1:0] sin_factor_2;
 
   always_ff @(posedge clk) begin
     if (valid_1) begin
@@ -128,18 +130,28 @@ module il_esum
       live_2 <= live_1;
       saturated_2 <= saturated_1;
     end
+  end
+
+  // The factors load with their column sum, so both multiplier operands hold
+  // still through quiet columns. Data read behind a live flag or the first
+  // beat is reset, so no start-up X reaches the adders.
+  always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (valid_1 && live_1[lane]) column_sum_2[lane] <= column_sum[lane];
+      if (rst) begin
+        column_sum_2[lane] <= '0;
+        cos_factor_2[lane] <= '0;
+        sin_factor_2[lane] <= '0;
+      end else if (valid_1 && live_1[lane]) begin
+        column_sum_2[lane] <= column_sum[lane];
+        cos_factor_2[lane] <= cfg.bank[tag_1.epoch].cos_factor[core_index(group_1, lane)];
+        sin_factor_2[lane] <= cfg.bank[tag_1.epoch].sin_factor[core_index(group_1, lane)];
+      end
     end
-    // data read behind a live flag or the first beat is reset, so no start-up X reaches the adders
-    if (rst) column_sum_2 <= '0;
   end
 
   // stage 3: cos and sin products on the column sums
 
   logic [LANES-1:0][COLUMN_SUM_W-1:0] column_seen;
-  logic [LANES-1:0][TRIG_W-1:0] cos_factor;
-  logic [LANES-1:0][TRIG_W-1:0] sin_factor;
   logic [LANE_TOTAL_W-1:0] lane_total;
 
   always_comb begin
@@ -147,8 +159,6 @@ module il_esum
     for (int lane = 0; lane < LANES; lane++) begin
       column_seen[lane] = live_2[lane] ? column_sum_2[lane] : '0;
       lane_total = lane_total + LANE_TOTAL_W'(column_seen[lane]);
-      cos_factor[lane] = cfg.bank[tag_2.epoch].cos_factor[core_index(group_2, lane)];
-      sin_factor[lane] = cfg.bank[tag_2.epoch].sin_factor[core_index(group_2, lane)];
     end
   end
 
@@ -171,8 +181,8 @@ module il_esum
     if (valid_2 && |live_2) lane_total_3 <= lane_total;
     for (int lane = 0; lane < LANES; lane++) begin
       if (valid_2 && live_2[lane]) begin
-        product_x_3[lane] <= $signed({1'b0, column_sum_2[lane]}) * $signed(cos_factor[lane]);
-        product_y_3[lane] <= $signed({1'b0, column_sum_2[lane]}) * $signed(sin_factor[lane]);
+        product_x_3[lane] <= $signed({1'b0, column_sum_2[lane]}) * $signed(cos_factor_2[lane]);
+        product_y_3[lane] <= $signed({1'b0, column_sum_2[lane]}) * $signed(sin_factor_2[lane]);
       end
     end
     if (rst) begin
@@ -202,6 +212,7 @@ module il_esum
   logic signed [MISSING_W-1:0] missing_x_acc;
   logic signed [MISSING_W-1:0] missing_y_acc;
   logic saturated_acc;
+  logic sums_live;
   logic [TOTAL_ET_W-1:0] total_next;
   logic signed [MISSING_W-1:0] missing_x_next;
   logic signed [MISSING_W-1:0] missing_y_next;
@@ -212,9 +223,9 @@ module il_esum
     last_beat = group_3 == WORD_INDEX_W'(LAST_GROUP);
     core_beat = CORE_GROUPS[group_3];
 
-    total_next = first_beat ? '0 : total_acc;
-    missing_x_next = first_beat ? '0 : missing_x_acc;
-    missing_y_next = first_beat ? '0 : missing_y_acc;
+    total_next = first_beat || !sums_live ? '0 : total_acc;
+    missing_x_next = first_beat || !sums_live ? '0 : missing_x_acc;
+    missing_y_next = first_beat || !sums_live ? '0 : missing_y_acc;
     saturated_next = (!first_beat && saturated_acc) || saturated_3;
     if (|live_3) total_next = total_next + TOTAL_ET_W'(lane_total_3);
     for (int lane = 0; lane < LANES; lane++) begin
@@ -227,18 +238,27 @@ module il_esum
     emit = valid_3 && last_beat && (first_beat || collecting);
   end
 
+  // the sums load only with a live column, and sums_live says whether they
+  // hold a part of the running crossing
   always_ff @(posedge clk) begin
-    if (valid_3 && core_beat && (first_beat || |live_3)) begin
-      total_acc <= total_next;
-      missing_x_acc <= missing_x_next;
-      missing_y_acc <= missing_y_next;
-    end
-    if (valid_3 && core_beat) saturated_acc <= saturated_next;
     if (rst) begin
       total_acc <= '0;
       missing_x_acc <= '0;
       missing_y_acc <= '0;
+    end else if (valid_3 && core_beat && |live_3) begin
+      total_acc <= total_next;
+      missing_x_acc <= missing_x_next;
+      missing_y_acc <= missing_y_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sums_live <= 1'b0;
       saturated_acc <= 1'b0;
+    end else if (valid_3 && core_beat) begin
+      sums_live <= (!first_beat && sums_live) || |live_3;
+      saturated_acc <= saturated_next;
     end
   end
 
