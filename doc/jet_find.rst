@@ -91,7 +91,10 @@ Power
 Every kept super-tower and every window position has a live flag that is loaded
 with its column. Its sum and saturation registers load only when the flag is
 set, and a consumer reads zero behind a clear flag, so quiet windows hold still.
-The output ET and saturation registers load for jets only.
+A kept super-tower also loads when its held flag is set, which clears a sum
+left by the previous crossing. The kept sums of quiet columns are therefore
+zero, and the multiplexer that feeds the window step does not switch through
+stale values. The output ET and saturation registers load for jets only.
 
 Reset
 -----

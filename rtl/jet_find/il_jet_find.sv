@@ -159,9 +159,11 @@ module il_jet_find
       end
     end
 
+    // a live super-tower is cleared by the next crossing, so the step
+    // multiplexer reads no stale sums from quiet columns
     always_ff @(posedge clk) begin
       for (int unsigned row = 0; row < KEPT_ROWS; row++) begin
-        if (load && beat_live[KIND][row]) begin
+        if (load && (beat_live[KIND][row] || kept_live[column][row])) begin
           kept_et[column][row] <= beat_et[KIND][row];
           kept_saturated[column][row] <= beat_saturated[KIND][row];
         end
