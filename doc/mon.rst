@@ -205,6 +205,13 @@ holds still.
 the buffer is clocked only on a write or a read. The activity counters of a
 column step only in the cycle of its group.
 
+Each activity counter is split into a low and a high byte, and the high
+byte loads only on a carry out of the low byte, so a step clocks eight
+flip-flops. The column counts of ``OCCUPANCY`` load only to store a nonzero
+count or to clear one, and the running sum loads only with a nonzero beat.
+A flag beside the running sum says whether it holds a count of the crossing
+in progress, and a clear flag reads as zero.
+
 The rate delay line shifts only while it holds a release or one arrives. The
 decode registers of an access are kept out of state machine extraction, which
 would recode them one-hot without their load enable. Registers left on the

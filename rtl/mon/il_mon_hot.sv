@@ -23,6 +23,7 @@ module il_mon_hot
   localparam int unsigned TOWERS = CORE * CORE;
   localparam int unsigned MAP_WORDS = FULL_CORE * FULL_CORE / APB_DATA_W;
   localparam int unsigned COUNT_W = HOT_WINDOW_W;
+  localparam int unsigned BYTE_W = 8;
   localparam int unsigned PART_W = $clog2(CORE + 1);
   localparam int unsigned OCCUPANCY_W = $clog2(TOWERS + 1);
   localparam logic [WORD_INDEX_W-1:0] LAST_CORE_GROUP =
@@ -60,12 +61,14 @@ module il_mon_hot
   logic [COLUMNS_PER_WORD-1:0] column_in_core;
   logic [COLUMNS_PER_WORD-1:0][PART_W-1:0] part;
   logic [COLUMNS_PER_WORD-1:0][PART_W-1:0] part_q;
+  logic part_live;
   logic part_valid;
   logic part_first;
   logic part_last;
   logic [OCCUPANCY_W-1:0] part_sum;
   logic [OCCUPANCY_W-1:0] occupancy_sum;
   logic [OCCUPANCY_W-1:0] occupancy_acc;
+  logic occupancy_live;
   logic [OCCUPANCY_W-1:0] occupancy;
 
   // control register
@@ -153,17 +156,28 @@ module il_mon_hot
     assign count_step[tower] = column_valid && column_group == GROUP && counting_now
         && column_nonzero[POSITION][ROW];
 
-    logic [COUNT_W-1:0] tower_count;
+    // The high byte loads only on a carry out of the low byte, so a step
+    // clocks eight flip-flops instead of sixteen.
+    logic [BYTE_W-1:0] count_low;
+    logic [COUNT_W-BYTE_W-1:0] count_high;
 
     always_ff @(posedge column_clk[tower%CORE]) begin
       if (rst || clear_counts) begin
-        tower_count <= '0;
+        count_low <= '0;
       end else if (count_step[tower]) begin
-        tower_count <= tower_count + COUNT_W'(1);
+        count_low <= count_low + BYTE_W'(1);
       end
     end
 
-    assign count[tower] = tower_count;
+    always_ff @(posedge column_clk[tower%CORE]) begin
+      if (rst || clear_counts) begin
+        count_high <= '0;
+      end else if (count_step[tower] && count_low == '1) begin
+        count_high <= count_high + (COUNT_W - BYTE_W)'(1);
+      end
+    end
+
+    assign count[tower] = {count_high, count_low};
 
     assign hot_next[tower] = threshold != '0 && count[tower] >= threshold;
   end
@@ -212,14 +226,23 @@ module il_mon_hot
       part_valid <= 1'b0;
       part_first <= 1'b0;
       part_last  <= 1'b0;
-      part_q     <= '0;
+      part_live  <= 1'b0;
     end else begin
       part_valid <= column_valid;
       if (column_valid) begin
         part_first <= column_group == '0;
         part_last  <= column_group == LAST_CORE_GROUP;
-        part_q     <= part;
+        part_live  <= part != '0;
       end
+    end
+  end
+
+  // column counts load only to store or clear a nonzero count
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      part_q <= '0;
+    end else if (column_valid && (part != '0 || part_live)) begin
+      part_q <= part;
     end
   end
 
@@ -230,14 +253,24 @@ module il_mon_hot
     end
   end
 
-  assign occupancy_sum = (part_first ? '0 : occupancy_acc) + part_sum;
+  assign occupancy_sum = (part_first || !occupancy_live ? '0 : occupancy_acc) + part_sum;
 
+  // the running sum loads only with a nonzero beat, occupancy_live says
+  // whether it holds a part of the running crossing
   always_ff @(posedge clk) begin
     if (rst) begin
       occupancy_acc <= '0;
+    end else if (part_valid && part_live) begin
+      occupancy_acc <= occupancy_sum;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      occupancy_live <= 1'b0;
       occupancy <= '0;
     end else if (part_valid) begin
-      occupancy_acc <= occupancy_sum;
+      occupancy_live <= (!part_first && occupancy_live) || part_live;
       if (part_last) begin
         occupancy <= occupancy_sum;
       end
