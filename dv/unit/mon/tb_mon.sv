@@ -990,6 +990,11 @@ module tb_mon
     end
     stop_slots();
     check_hot_registers();
+
+    // counts past the low byte
+    write_register(REG_HOT_CTRL, {16'd300, 16'd310});
+    run_slots(312);
+    check_hot_registers();
     check_interrupts("hot towers");
     if (map_updates < 8) begin
       report($sformatf("only %0d map updates", map_updates));
