@@ -199,14 +199,17 @@ holds still.
      - 108, one per counter
      - a reset, a register write, or the release that the counters step on
    * - activity counters of one core column
-     - 16, one per tower
+     - 17, one per low byte and one for the high bytes
      - a reset, a clear of the counts, or the column's beat with a nonzero
-       tower while counting The spy capture register loads only while the buffer is armed, and
-the buffer is clocked only on a write or a read. The activity counters of a
+       tower while counting
+
+The spy capture register loads only while the buffer is armed, and the
+buffer is clocked only on a write or a read. The activity counters of a
 column step only in the cycle of its group.
 
-Each activity counter is split into a low and a high byte, and the high
-byte loads only on a carry out of the low byte, so a step clocks eight
+Each activity counter is split into a low and a high byte. The low byte
+loads on a step of its tower, and the high bytes of a column load together
+only on a carry out of one of its low bytes, so a step clocks eight
 flip-flops. The column counts of ``OCCUPANCY`` load only to store a nonzero
 count or to clear one, and the running sum loads only with a nonzero beat.
 A flag beside the running sum says whether it holds a count of the crossing

@@ -147,6 +147,19 @@ module il_mon_hot
     );
   end
 
+  // The high bytes of a column load together on a carry out of any of its
+  // low bytes. A step then clocks eight flip-flops, and the column needs one
+  // more clock gate instead of one per tower.
+  logic [TOWERS-1:0] carry;
+  logic [  CORE-1:0] column_carry;
+
+  always_comb begin
+    column_carry = '0;
+    for (int tower = 0; tower < TOWERS; tower++) begin
+      column_carry[tower%CORE] = column_carry[tower%CORE] | carry[tower];
+    end
+  end
+
   for (genvar tower = 0; tower < TOWERS; tower++) begin : g_tower
     localparam int unsigned ROW = HALO + tower / CORE;
     localparam int unsigned COL = HALO + tower % CORE;
@@ -156,10 +169,10 @@ module il_mon_hot
     assign count_step[tower] = column_valid && column_group == GROUP && counting_now
         && column_nonzero[POSITION][ROW];
 
-    // The high byte loads only on a carry out of the low byte, so a step
-    // clocks eight flip-flops instead of sixteen.
     logic [BYTE_W-1:0] count_low;
     logic [COUNT_W-BYTE_W-1:0] count_high;
+
+    assign carry[tower] = count_step[tower] && count_low == '1;
 
     always_ff @(posedge column_clk[tower%CORE]) begin
       if (rst || clear_counts) begin
@@ -172,8 +185,8 @@ module il_mon_hot
     always_ff @(posedge column_clk[tower%CORE]) begin
       if (rst || clear_counts) begin
         count_high <= '0;
-      end else if (count_step[tower] && count_low == '1) begin
-        count_high <= count_high + (COUNT_W - BYTE_W)'(1);
+      end else if (column_carry[tower%CORE]) begin
+        count_high <= count_high + (COUNT_W - BYTE_W)'(carry[tower]);
       end
     end
 
