@@ -1446,11 +1446,14 @@ seen at the ports, and each is kept by the unit named.
      - Every super-tower and window position carries a live flag that loads
        with its column from the zero-energy flags. Its sum and saturation
        registers load only when the flag is set, and a clear flag reads as
-       zero.
+       zero. A kept super-tower also loads when its held flag is set, which
+       clears the sum left by the previous crossing.
    * - energy sums (``il_esum``)
      - The cos and sin factors multiply the 16 core column sums of a
        crossing, never single towers. A tower below ``SUM_THRESHOLD`` or in
-       a zero-energy column adds nothing.
+       a zero-energy column adds nothing. A column sum and its two factors
+       load together and only for a live column, and the crossing sums load
+       only with a live column.
    * - sort, format, readout and monitoring
      - Pipeline registers load only with a valid beat, lists only when
        written, counters only on their event or clearing write, and
@@ -1461,7 +1464,10 @@ seen at the ports, and each is kept by the unit named.
        clocked only in a reset or ``PATTERN`` write cycle, the link counters
        only in the cycle after a release or in a reset or register write
        cycle, and the activity counters of a core column only when the column
-       has a nonzero tower to count or the counts clear.
+       has a nonzero tower to count or the counts clear. The high bytes of a
+       column's activity counters load only on a carry out of one of its low
+       bytes. The column counts of ``OCCUPANCY`` load only to store or clear a
+       nonzero count, and their running sum only with a nonzero beat.
    * - RAMs
      - Every RAM wrapper gates its array clock, so a macro is clocked only in
        a cycle with a read or a write.

@@ -169,6 +169,11 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   None of this has been measured by `make power`. Counted from the clock gates
   and flip-flops they remove, these changes save about 1.36 mW at 5% and 0.81 mW
   at full occupancy, which would still leave the ratio near 45.6%.
+  Later still, il_esum loads its cos and sin factors with their column sum and
+  its crossing sums only with a live column, il_jet_find clears a kept
+  super-tower left live by the previous crossing, and the il_mon activity
+  counters clock their high bytes only on a carry. These changes have not been
+  measured by `make power` either.
 - Some registers still have no usable load enable and so no clock gate: small
   groups in il_mon, 64 flip-flops of il_ro_buf in groups below eight (sequencer
   states, row and crossing counters, and the output queue head, which synthesis
