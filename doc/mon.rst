@@ -279,8 +279,9 @@ cases are:
   cycles around a counter step, and a counter forced near its maximum
 * rates in normal running and in self-check mode, a clearing write to
   ``SELFCHECK_STATUS`` in the cycle of a mismatch
-* hot windows of 4 and 2 crossings, a threshold of 0, a window of 0, and a
-  ``HOT_CTRL`` write in the cycle of a map update
+* hot windows of 4 and 2 crossings, a threshold of 0, a window of 0, a
+  ``HOT_CTRL`` write in the cycle of a map update, and a window of 310
+  crossings with a threshold of 300, so that counts pass their low byte
 * spy captures with every trigger and both sources, a base that wraps, an
   arming write that completes in the cycle of a test-pulse sample, a capture
   across a stop, disarming and arming again in mid-capture
