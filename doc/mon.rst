@@ -199,11 +199,21 @@ holds still.
      - 108, one per counter
      - a reset, a register write, or the release that the counters step on
    * - activity counters of one core column
-     - 16, one per tower
+     - 17, one per low byte and one for the high bytes
      - a reset, a clear of the counts, or the column's beat with a nonzero
-       tower while counting The spy capture register loads only while the buffer is armed, and
-the buffer is clocked only on a write or a read. The activity counters of a
+       tower while counting
+
+The spy capture register loads only while the buffer is armed, and the
+buffer is clocked only on a write or a read. The activity counters of a
 column step only in the cycle of its group.
+
+Each activity counter is split into a low and a high byte. The low byte
+loads on a step of its tower, and the high bytes of a column load together
+only on a carry out of one of its low bytes, so a step clocks eight
+flip-flops. The column counts of ``OCCUPANCY`` load only to store a nonzero
+count or to clear one, and the running sum loads only with a nonzero beat.
+A flag beside the running sum says whether it holds a count of the crossing
+in progress, and a clear flag reads as zero.
 
 The rate delay line shifts only while it holds a release or one arrives. The
 decode registers of an access are kept out of state machine extraction, which
@@ -269,8 +279,9 @@ cases are:
   cycles around a counter step, and a counter forced near its maximum
 * rates in normal running and in self-check mode, a clearing write to
   ``SELFCHECK_STATUS`` in the cycle of a mismatch
-* hot windows of 4 and 2 crossings, a threshold of 0, a window of 0, and a
-  ``HOT_CTRL`` write in the cycle of a map update
+* hot windows of 4 and 2 crossings, a threshold of 0, a window of 0, a
+  ``HOT_CTRL`` write in the cycle of a map update, and a window of 310
+  crossings with a threshold of 300, so that counts pass their low byte
 * spy captures with every trigger and both sources, a base that wraps, an
   arming write that completes in the cycle of a test-pulse sample, a capture
   across a stop, disarming and arming again in mid-capture

@@ -177,6 +177,11 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   they or the held value are valid or nonzero, which `make power` has not
   measured either. That change adds 158 clock gates to il_obj_sort and 141 to
   il_out_fmt, and every one of them is clocked in every cycle.
+  Later still, il_esum loads its cos and sin factors with their column sum and
+  its crossing sums only with a live column, il_jet_find clears a kept
+  super-tower left live by the previous crossing, and the il_mon activity
+  counters clock their high bytes only on a carry. These changes have not been
+  measured by `make power` either.
 - Some registers still have no usable load enable and so no clock gate: small
   groups in il_mon, 64 flip-flops of il_ro_buf in groups below eight (sequencer
   states, row and crossing counters, and the output queue head, which synthesis
