@@ -1419,18 +1419,25 @@ seen at the ports, and each is kept by the unit named.
    * - Part
      - Rule
    * - link receivers (``il_lnk_rx``)
-     - Each half of an input word loads only when it or the stored half is
-       nonzero. A masked link that stays down loads no word. A payload word
-       is stored only when one of its two towers is nonzero, each tower is
-       read behind its own nonzero flag, and the flags of a buffer load
-       together only when one of them changes.
+     - A header word loads the header registers and a payload word the input
+       word, and a masked link that stays down loads neither. Each half of the
+       input word loads only when it or the stored half is nonzero. The running
+       CRC holds only the part that the payload contributes, which is zero over
+       zero words, and loads only when it or the accepted word is nonzero. A
+       payload word is stored only when one of its two towers is nonzero, each
+       tower is read behind its own nonzero flag, and the flags of a buffer
+       load together only when one of them changes. The nonzero flags of the
+       column stream load in groups of eight rows of a column, only when a new
+       or held flag of the group is set.
    * - tower calibration (``il_twr_cal``)
      - A tower is live when its code is nonzero, its link is good and it lies
        inside the grid. The energy and class registers of a stage load only
-       with a live tower and are never read behind a clear live flag, and only
-       the live flag loads with every beat. The class of a tower that is not
-       live depends on the settings, its link flags and its position alone,
-       so it is found in the last stage from flags that travel with the beat.
+       with a live tower and are never read behind a clear live flag. The live
+       flags load in groups of eight rows of a column, only when a flag of the
+       group is or was set, and the tag and link flags of a stage load only
+       when they change. The class of a tower that is not live depends on the
+       settings, its link flags and its position alone, so it is found in the
+       last stage from flags that travel with the beat.
        An output register loads with a live tower, to clear a nonzero value,
        or when the class of its idle tower changes, and every output loads
        once after reset.
@@ -1451,10 +1458,27 @@ seen at the ports, and each is kept by the unit named.
    * - energy sums (``il_esum``)
      - The cos and sin factors multiply the 16 core column sums of a
        crossing, never single towers. A tower below ``SUM_THRESHOLD`` or in
-       a zero-energy column adds nothing. A column sum and its two factors
-       load together and only for a live column, and the crossing sums load
+       a zero-energy column adds nothing. A lane's column sum and its two
+       factors load together, only for a live column, so both operands of a
+       multiplier hold still through quiet columns. The crossing sums load
        only with a live column.
-   * - sort, format, readout and monitoring
+   * - object selection (``il_obj_sort``)
+     - Every entry of the sort stages, of the running lists and of the object
+       register loads only when the entry arriving or the entry held is
+       valid. An empty entry is zero. The lists load only for a group with a
+       candidate or for the first two columns, which start them.
+   * - output framing (``il_out_fmt``)
+     - An object of a collection entry loads only when the object arriving or
+       the object held is valid. A payload word, its copy for sending and the
+       word on each object link load only when the new or the held word is
+       nonzero.
+   * - readout pipeline (``il_ro_buf``)
+     - A tower of the staging register loads only when its new or its held
+       code is nonzero. A row write stores the side word of the row and only
+       those code words of 16 towers that hold a nonzero tower. A word that
+       was not written is flagged in the side word and reads as zero, so a
+       record never carries towers of an older crossing.
+   * - other readout and monitoring registers
      - Pipeline registers load only with a valid beat, lists only when
        written, counters only on their event or clearing write, and
        configuration banks and the shadow only on a write or a commit.
