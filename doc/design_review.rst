@@ -194,3 +194,65 @@ Each was checked against the specification and the design as built.
        plane at the self-check threshold whatever the plane enables say, under
        the crossing's own epoch.
      - ``tb_eg_find`` (self-check at every threshold with planes disabled in ``PLANE_CTRL``).
+
+Review of the low-power pipeline
+--------------------------------
+
+The readout pipeline was changed later so that a row write skips the code words
+of 16 towers that hold no nonzero tower, with one zero flag per word in the side
+word, and the eight side arrays of 256 by 34 bits became one array of 2,048 by
+38 bits in one ``fakeram7_2048x39`` macro. The plan of that change was reviewed
+by working the same kinds of case through it. Stale words rewritten one
+pipeline depth later, a read right after a write of the same row, a one-cycle
+reset in mid-crossing, slots without a crossing, the window rules and the side
+word widths of every build held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - The power budget does not close. OpenSTA charges the 1.345 pJ of a
+       macro clock pin on both edges, so an access costs 2.69 pJ. At the
+       measured 22.443 mW and 47.005 mW, the seven macros removed save
+       0.90 mW in both tests and the skipped writes at most 1.72 mW at 5%
+       (about 0.8 mW with the word occupancy of ``power_low``), which leaves
+       the ratio near 44%.
+     - high
+     - None in the pipeline. The ratio needs further savings in the logic at
+       5% occupancy, which the load enables of il_lnk_rx, il_twr_cal,
+       il_obj_sort, il_out_fmt, il_esum, il_jet_find and il_mon were changed
+       for at the same time.
+     - ``make power``, not yet run on these sources.
+   * - P2
+     - The macro rules sent every array wider than 34 bits to
+       ``fakeram7_256x256``, so the 38-bit side array would have become eight
+       wide macros, and the platform's simulation model of
+       ``fakeram7_2048x39`` ORs a write into the old word.
+     - medium
+     - A rule for arrays of up to 39 bits and more than 256 words, the macro's
+       Liberty and LEF files in the flow, and a model in ``syn/sim_models.v``
+       that replaces the word on a write.
+     - ``make synth`` (one ``fakeram7_2048x39``, the 2,048 by 38 array in the
+       RAM mapping check).
+   * - P3
+     - The ``fakeram7_2048x39`` Liberty file has the timing of the small side
+       macro, so a read through the zero flags into a select of 1,024 bits is
+       timed against placeholder figures only, and no layout places the macro.
+     - medium
+     - None in the RTL. The path is listed with the other placeholder macro
+       timing in the known issues.
+     - ``make synth BLOCK=il_ro_buf`` (no pipeline read path among the ten
+       worst). No layout.
+   * - P4
+     - A word of 256 bits does not divide the rows of the reduced build (16
+       bits) or the layout size (64 bits).
+     - low
+     - A word is 16 towers or the whole row when the row is shorter.
+     - ``make lint`` and ``make elab`` of both builds, ``tb_ro_buf`` in both
+       builds.
