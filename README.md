@@ -85,6 +85,7 @@ make readout-full  # the two readout acceptance tests at 100,000 crossings
 make coverage      # line, branch and cover-point coverage of the RTL
 make synth         # full-size synthesis and timing on ASAP7
 make power         # gate-level activity at 5% and full occupancy, OpenSTA power
+make activity      # power_low on the RTL, flip-flops loaded per cycle in il_lnk_rx and il_twr_cal
 make gate          # the netlist from X in Icarus, replaying the smoke test against the RTL
 make pnr           # layout with the OpenROAD flow, of the reduced build or of one unit (BLOCK=il_<unit>)
 ```
@@ -154,34 +155,31 @@ Each line is a feature not yet built, a target not yet met or measured, or a
 check that does not yet pass. Tests that fail are listed with their reasons in
 `dv/known_failures.txt`.
 
-- Power misses its limit: `make power` on the whole design gives a ratio of
-  47.7% against 40% (22.443 mW at 5% non-quiet towers over 47.005 mW at full
-  occupancy). The 49 SRAM macros take about 8.5 mW in both tests, 6.3 mW of it
-  leakage from the placeholder fakeram and register-file Liberty files, and the
-  pipeline macros are written in every crossing whatever its occupancy. Without
-  the macros the ratio is 36.1%. This is the second attempt at the ratio (the
-  first, 34.7%, had neither il_ro_buf nor il_mon). `make power` now reports the
-  power of each unit. On the netlist of commit 4db2c70 the 5% test draws 22.643
-  mW, and its largest dynamic parts are il_lnk_rx (3.34 mW), il_ro_buf (3.04 mW,
-  with 6.19 mW of leakage, nearly all of it the macros), il_twr_cal (1.90 mW),
-  il_obj_sort (1.74 mW) and il_mon (1.32 mW) (`syn/README.rst`, Power). The
-  full-occupancy replay of that run had not finished, so it gives no new ratio.
-  Since the 47.7% run the tower class flags of il_twr_cal load only with a live
-  tower, both towers of a link payload word share one clock gate, the il_mon
-  pattern and counter banks have clock gates of their own (1,554 gates on the
-  free clock down to 52), and the data registers read behind a flag are reset.
-  None of this has been measured by `make power`. Counted from the clock gates
-  and flip-flops they remove, these changes save about 1.36 mW at 5% and 0.81 mW
-  at full occupancy, which would still leave the ratio near 45.6%. Since then
-  the entries of il_obj_sort and the payload words of il_out_fmt load only when
-  they or the held value are valid or nonzero, which `make power` has not
-  measured either. That change adds 158 clock gates to il_obj_sort and 141 to
-  il_out_fmt, and every one of them is clocked in every cycle.
-  Later still, il_esum loads its cos and sin factors with their column sum and
-  its crossing sums only with a live column, il_jet_find clears a kept
-  super-tower left live by the previous crossing, and the il_mon activity
-  counters clock their high bytes only on a carry. These changes have not been
-  measured by `make power` either.
+- Power misses its limit. The last whole-design figure is 47.7% against 40%
+  (`make power`, 22.443 mW at 5% non-quiet towers over 47.005 mW at full
+  occupancy, sources before the il_ctl load enable change), the second attempt
+  at the ratio. On the netlist of commit 4db2c70 the 5% test drew 22.643 mW,
+  and its largest parts were the SRAM macros of il_ro_buf (6.19 mW of leakage)
+  and the dynamic power of il_lnk_rx (3.34 mW), il_ro_buf (3.04 mW), il_twr_cal
+  (1.90 mW), il_obj_sort (1.74 mW) and il_mon (1.32 mW) (`syn/README.rst`,
+  Power). The third attempt is in the RTL and has not been measured by `make
+  power`. It holds still what these units clocked in every cycle at low
+  occupancy (`doc/interface.rst`, Power): the pipeline writes only the code
+  words of 16 towers that hold a nonzero tower and keeps its side words in one
+  `fakeram7_2048x39`, so the chip has 42 macros instead of 49; the link
+  receivers keep headers out of the input word and run the CRC over the
+  payload part only; the calibration loads its live flags in groups; the sort
+  entries, output words, esum factors, kept jet super-towers and hot-tower
+  counts load only with new or held nonzero data. Counted, not measured: the
+  macros draw 0.90 mW less leakage in both tests, the pipeline writes 12.7
+  macro words a crossing at 5% instead of 20 (0.79 mW at 2.69 pJ an access),
+  and the flip-flops loaded per cycle at 5% fall from 1,567 to 1,170 in
+  il_lnk_rx and from 1,052 to 710 in il_twr_cal (`make activity`), from 2,521
+  to 313 in il_obj_sort and from 477 to 180 in il_out_fmt (unit streams of 5%
+  candidates, `doc/obj_sort.rst`). The changes add clock gates that are each
+  clocked in every cycle (158 in il_obj_sort, 141 in il_out_fmt, 268 in
+  il_ro_buf). The review of the pipeline change found that it alone leaves the
+  ratio near 44% (`doc/design_review.rst`, P1).
 - Some registers still have no usable load enable and so no clock gate: small
   groups in il_mon, 64 flip-flops of il_ro_buf in groups below eight (sequencer
   states, row and crossing counters, and the output queue head, which synthesis
