@@ -103,13 +103,13 @@ make pnr           # layout with the OpenROAD flow, of the reduced build or of o
 | link faults and monitoring: CRC errors, crossing-number mismatches, skews of 0 to 8 words on every link, a link that drops and returns | statuses, counters, `LINK_STATUS` with skew and the interrupt as the model, realignment at the next crossing-zero | 205 of 205 frames exact, 741 register accesses and 5 interrupt checks as the model | `make test TESTS=top/monitor_links` |
 | the six monitoring tests (links, hot towers, self-check, spy buffer, injection, reset) | every frame and register read as the model | 997 of 997 frames exact, 7,470 register accesses as the model, at most 2 wait states | `make test TESTS="top/monitor_links top/monitor_hot top/monitor_selfcheck top/monitor_spy top/monitor_inject top/monitor_reset"` |
 | a working day at once: occupancy shifts, menu retunes, link faults, accepts with backpressure, monitoring reads and clears, a restart | every frame, event, read and `irq` check as the model | 4,000 of 4,000 frames exact, 96 events and 165 records exact, 2,987 register accesses, 479 `irq` checks | `make test TESTS=top/soak` |
-| RTL coverage, all tests | 90% of lines and branches, every cover point | 98.1% of lines (2,333 of 2,377), 98.6% of branches (977 of 991), 31 of 31 cover points hit, from the 74 simulation tests of the CI run | `make ci` (coverage phase) |
+| RTL coverage, all tests | 90% of lines and branches, every cover point | 98.1% of lines (2,533 of 2,583), 98.7% of branches (1,060 of 1,074), 31 of 31 cover points hit, from the 78 simulation tests of the CI run | `make ci` (coverage phase) |
 | mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 5 proved equivalent by eqy, 2 waived, before the entry load enables of il_obj_sort and il_out_fmt; since then the six rows of those units give 5 killed (M03 among them, at seed 1) and M24 proved equivalent | `make mutants` |
 | CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 3,148 s (52.5 minutes) with 4 proof and 4 simulation jobs, passed, missed: the machine also ran a layout and two netlist power replays for most of the run (lint 391 s, elab 333 s, test 1,130 s with 75 tests, coverage 5 s, mutants 889 s, formal 3,140 s with 27 tasks, of which `ro_order records` alone took 3,123 s). The last run on a machine without other work took 1,309 s with 70 tests and 25 tasks | `make ci` |
 | CI disk peak, `make ci` on a fresh clone with 2 simulation jobs and 1 proof job | fits the free disk that `.ci/run` checks for (5 GiB) | 1.25 GiB in the repository, 0.65 GiB of it compiler cache (10.3 GiB before the mutant copies, passed test builds and proof models were deleted once read) | `make ci` |
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.7% (22.443 mW over 47.005 mW) on the whole design, missed; the SRAM macros take 8.5 mW in both tests (6.3 mW leakage), and without them the ratio is 36.1% (sources before the il_ctl load enable change) | `make power` |
-| synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | no unknown control output after reset, with the test's 8-cycle reset and with a 1-cycle reset; 528 of 531 cycles equal to the RTL, the other 3 with unknown bits in `obj_data` from the four-state pessimism of a register that is now reset, so the run failed (netlist from before the data register resets; no run on the current sources has completed) | `make gate` |
-| full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 703,716 cells, 209,237 µm² with 49 SRAM macros, worst setup slack +622.5 ps (il_out_fmt), no negative slack; 4,838 clock gates with 124,658 of 125,293 flip-flops behind one; every array above 4,096 bits in a macro (sources of commit 4db2c70, before the il_twr_cal, il_lnk_rx and il_mon clock-gate changes) | `make synth` |
+| synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | from X, with the test's 8-cycle reset and with a 1-cycle reset: 531 of 531 cycles after reset equal to the RTL, no unknown control output and no unknown data under its valid, passed; the replays from random start values did not finish (see the known issues) (netlist of commit 2546ac8, before the third power attempt and the il_ro_buf and il_mon resets) | `make gate` |
+| full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 700,726 cells, 208,500 µm² with 49 SRAM macros, worst setup slack +572.2 ps (il_out_fmt), no negative slack; 3,919 clock gates with 123,786 of 124,422 flip-flops behind one; every array above 4,096 bits in a macro (sources of commit 2546ac8, before the third power attempt) | `make synth` |
 | layout of a unit whole, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | il_ctl: 23,290 cells, 3,315 µm², 43.7% utilization, 23,227 of 23,227 nets routed, 0 DRC violations, setup +127.3 / +367.3 ps, hold +23.0 / +11.1 ps (WC / BC), 5,241 s, 9.6 GB peak, laid out from the flow's own synthesis without clock gates, before the flow took the `make synth` netlist; no other unit laid out | `make pnr BLOCK=il_ctl` |
 
 Per unit, from the same `make synth` run (flip-flops include the
@@ -117,32 +117,40 @@ configuration banks in il_ctl and the link buffers in il_lnk_rx):
 
 | Unit | Cells | Area (µm²) | Flip-flops | Clock gates | Worst slack (ps) |
 |---|---|---|---|---|---|
-| il_lnk_rx | 92,469 | 19,069 | 34,729 | 2,129 | +1,399.4 |
-| il_twr_cal | 222,459 | 27,131 | 14,154 | 365 | +1,375.6 |
-| il_eg_find | 40,467 | 5,546 | 5,579 | 271 | +1,823.7 |
-| il_jet_find | 19,589 | 2,859 | 2,645 | 160 | +1,513.7 |
-| il_esum | 18,227 | 2,182 | 673 | 15 | +1,163.9 |
+| il_lnk_rx | 91,213 | 18,818 | 34,729 | 1,265 | +1,396.1 |
+| il_twr_cal | 218,602 | 26,447 | 13,283 | 292 | +1,346.8 |
+| il_eg_find | 40,180 | 5,515 | 5,579 | 271 | +1,829.3 |
+| il_jet_find | 20,099 | 2,923 | 2,645 | 160 | +1,591.4 |
+| il_esum | 19,598 | 2,345 | 673 | 15 | +1,210.2 |
 | il_obj_sort | 42,846 | 5,531 | 4,641 | 18 | +1,615.1 |
-| il_out_fmt | 18,305 | 3,361 | 5,239 | 47 | +622.5 |
-| il_ro_buf | 127,943 | 124,020 | 34,196 | 197 | +1,091.1 |
-| il_mon | 111,512 | 17,464 | 19,299 | 1,554 | +767.7 |
-| il_ctl | 9,899 | 2,075 | 4,138 | 82 | +909.2 |
+| il_out_fmt | 18,034 | 3,318 | 5,239 | 47 | +572.2 |
+| il_ro_buf | 127,949 | 124,019 | 34,196 | 197 | +1,091.1 |
+| il_mon | 112,500 | 17,523 | 19,299 | 1,572 | +704.0 |
+| il_ctl | 9,705 | 2,061 | 4,138 | 82 | +878.1 |
 
 The il_ro_buf area holds its 45 SRAM macros (pipeline and derandomizer) and
-the il_mon area the four register files of the spy buffer. The run took 70
-minutes of Yosys and 124 s of OpenSTA on the loaded shared machine. The worst
-path at the ports has +1,531.3 ps. The reset of the data registers read behind
-a flag added about 18,000 cells to the previous run, most of them in
-il_twr_cal. After this run il_mon's pattern and counter banks got clock gates
-of their own, and `make synth BLOCK=il_mon` reports 112,668 cells, 19,299
-flip-flops and 1,572 gates (52 of them on the free clock) with +168.0 ps, and
-`make synth BLOCK=il_lnk_rx` 91,372 cells and 1,265 gates with +243.9 ps,
-both standing alone with the chip's port delays on every port. il_twr_cal has
-no synthesis figure on its current sources. With the entry load enables of
-il_obj_sort and il_out_fmt, `make synth BLOCK=il_obj_sort` reports 43,526
-cells, 4,649 flip-flops and 176 clock gates with 4,584 flip-flops behind them
-and +647.8 ps, and `make synth BLOCK=il_out_fmt` reports 23,079 cells, 5,241
-flip-flops and 188 gates with 5,208 behind them and +623.4 ps.
+the il_mon area the four register files of the spy buffer. The run took 94
+minutes of Yosys (3.3 GB peak) and 144 s of OpenSTA on the loaded shared
+machine. The worst path at the ports has +1,528.0 ps.
+
+The third power attempt came after this run, and no whole-design synthesis has
+been made of it. Standing alone with the chip's port delays on every port,
+`make synth BLOCK=il_<unit>` gives on the current sources:
+
+| Unit | Cells | Flip-flops | Clock gates | Flip-flops behind a gate | Worst slack (ps) |
+|---|---|---|---|---|---|
+| il_lnk_rx | 91,789 | 35,161 | 1,273 | 34,754 | +307.7 |
+| il_esum | 19,639 | 746 | 15 | 738 | +283.9 |
+| il_jet_find | 19,174 | 2,645 | 160 | 2,638 | +670.9 |
+| il_obj_sort | 43,526 | 4,649 | 176 | 4,584 | +647.8 |
+| il_out_fmt | 23,079 | 5,241 | 188 | 5,208 | +623.4 |
+| il_ro_buf | 129,462 | 33,979 | 465 | 33,915 | +97.2 |
+| il_mon | 111,993 | 19,301 | 1,588 | 19,250 | +151.4 |
+
+il_ro_buf there has 38 macros, the pipeline side words in one
+`fakeram7_2048x39`, and its worst path runs from port to port. The il_ro_buf
+and il_mon figures are from before the resets of their registers read behind
+a flag, and il_twr_cal has no figure on its current sources.
 
 The readout run in `make test` is the same test at 10,000 crossings
 (`top/readout` 271 events and 500 records, `top/readout_full_occupancy` 228
@@ -214,22 +222,22 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   (`doc/build.rst`, Layout), and none has been run past array mapping, so the
   SRAM macros have not been placed or routed in any layout. The reduced build
   whole needed more memory than the machine has (21.6 GB in detailed routing).
-- `make gate` has not been run to its end on the current sources. The data
-  registers read behind a valid, nonzero or live flag into adders and
-  comparators are now reset, among them `window_et` of il_eg_find, whose start-
-  up X met its own inverse in one cell of the earlier netlist and reached
-  `obj_data` in the first frame of `smoke`. The target now also replays the
-  netlist from random start values of every flip-flop, latch and macro word
-  (seeds 1 and 2, both resets), and each run must match the RTL in every cycle
-  after reset. The registers left without a reset in il_eg_find, il_jet_find,
-  il_esum, il_twr_cal, il_out_fmt and il_obj_sort are listed with their reasons
-  in `syn/README.rst`. The synthesized files of il_ro_buf and il_mon were read
-  in full for it, which reset eight more register groups there and added a reload
-  of the il_ro_buf window checks in the first cycle after reset. These changes
-  have not been through `make synth` or `make gate`. il_lnk_rx and
-  il_ctl have not been read for it, and a `SPY_DATA` read of a word not yet
-  recorded returns the start value of the spy register file, which the
-  specification leaves undefined.
+- `make gate` on the netlist of commit 2546ac8 passed both replays from X
+  (531 cycles after reset each, no unknown output, no difference from the
+  RTL), so the start-up X of `window_et` no longer reaches `obj_data`. Its
+  replays from random start values ran for far longer than those from X on
+  the loaded machine: RANDOM_STATUS. The target therefore failed, and no replay
+  from random start values has a result yet. The registers left without a
+  reset are listed with their reasons in `syn/README.rst`. The synthesized
+  files of il_ro_buf and il_mon were read in full for them after that run,
+  which reset eight more register groups and added a reload of the il_ro_buf
+  window checks in the first cycle after reset. These changes and the third
+  power attempt have not been through `make synth` or `make gate`. il_lnk_rx
+  and il_ctl have not been read for the pattern, and il_lnk_rx has
+  `select_held`, `release_tag`, `release_buffer` and the new header registers
+  without a reset. A `SPY_DATA` read of a word not yet recorded returns the
+  start value of the spy register file, which the specification leaves
+  undefined.
 - The readout ordering proof (`ro_order`) is bounded. With every input free
   (`bmc`, 17 cycles; `small`, 18 cycles with a one-event derandomizer) it ends
   before any event with records is sent. Events with records are proved only in
