@@ -8,7 +8,9 @@
 # sends its last record beat at cycle 73. contents compares the records of one
 # slot chosen by the solver with its release, and cover checks only the last
 # step. Every task is bounded. No unbounded engine was run on this harness, and
-# abc bmc3 takes longer for every further cycle with events in flight.
+# abc bmc3 takes longer for every further cycle with events in flight. The cover
+# runs on boolector, which reached both cover statements in 156 s where yices
+# had not after 40 minutes.
 #
 # Each bounded task has its full depth (make formal) and its CI depth
 # (FORMAL_DEPTH=ci). At 54 cycles records and contents end before the first
@@ -44,7 +46,7 @@ bmc: abc bmc3
 small: abc bmc3
 records: abc bmc3
 contents: abc bmc3
-cover: smtbmc yices
+cover: smtbmc boolector
 
 [script]
 bmc: read_slang -f ro_order.f

@@ -214,14 +214,18 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   netlist of the unit, with its clock gates (`make pnr BLOCK=il_<unit>`), and a
   unit's port delays count from the clock at one of its registers, because the
   other end of a unit port is a register on the same clock tree. None of the six
-  has finished with this flow yet. il_out_fmt passed the clock tree with 551
-  hold buffers and global routing without overflow. The earlier il_ctl layout
-  (passed at both corners) was made with the flow's own synthesis, without clock
-  gates. The large units (il_lnk_rx, il_twr_cal, il_ro_buf, il_mon) are to be
-  laid out at reduced sizes synthesized by the flow, without clock gates
-  (`doc/build.rst`, Layout), and none has been run past array mapping, so the
-  SRAM macros have not been placed or routed in any layout. The reduced build
-  whole needed more memory than the machine has (21.6 GB in detailed routing).
+  has finished with this flow yet. The second run of il_out_fmt (sources of
+  commit 2546ac8, 3 cores) placed the unit, built the clock tree with 485 hold
+  buffers, routed it globally without overflow and with no hold violation left,
+  and was in the second iteration of detailed routing with 2,981 violations
+  after 3 hours 20 minutes, beside other work, when it was stopped to free the
+  machine. The earlier il_ctl layout (passed at both corners) was made with the
+  flow's own synthesis, without clock gates. The large units (il_lnk_rx,
+  il_twr_cal, il_ro_buf, il_mon) are to be laid out at reduced sizes
+  synthesized by the flow, without clock gates (`doc/build.rst`, Layout), and
+  none has been run past array mapping, so the SRAM macros have not been placed
+  or routed in any layout. The reduced build whole needed more memory than the
+  machine has (21.6 GB in detailed routing).
 - `make gate` on the netlist of commit 2546ac8 passed both replays from X
   (531 cycles after reset each, no unknown output, no difference from the
   RTL), so the start-up X of `window_et` no longer reaches `obj_data`. Its
