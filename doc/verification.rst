@@ -1469,10 +1469,9 @@ the shared machine, except for ``link4``, which was run again at 45 cycles.
 The CI times are processor seconds from the summary of ``sby``, measured by
 ``FORMAL_DEPTH=ci bash scripts/formal.sh`` on the shared machine while
 other work ran (load average up to 36 on eight cores), so the wall times were
-up to ten times longer. The run of the ``cover`` task was stopped to try the
-variant below, so it has no CI time. The eight bounded tasks were not run
-again at their full depth after the CI depths were added, and ``make ci`` has
-not been run with them.
+up to ten times longer. The ``cover`` task was timed alone on a quiet machine
+(wall and processor time). The eight bounded tasks were not run again at their
+full depth after the CI depths were added.
 
 .. list-table::
    :header-rows: 1
@@ -1544,11 +1543,11 @@ not been run with them.
      - 54
      - 71 s
    * - ``ro_order`` ``cover``
-     - smtbmc yices
+     - smtbmc boolector
      - 74, step 73 only
-     - 7 min
+     - 156 s
      - 74, step 73 only
-     - not measured (stopped)
+     - 159 s
    * - ``eg_exclusive`` ``prove``
      - abc pdr
      - unbounded
@@ -1617,8 +1616,8 @@ not been run with them.
      - 11 s
 
 The 26 tasks measured at the CI depth took 2,835 s of processor time, and
-with about 400 s for the ``cover`` task the formal phase comes to about 54
-minutes, above its aim of about 40. Its longest task is ``any``. Part of the
+with 159 s for the ``cover`` task the formal phase comes to about 50 minutes,
+above its aim of about 40. Its longest task is ``any``. Part of the
 figure comes from the load of the machine, which also lengthens processor
 time.
 
@@ -1627,7 +1626,14 @@ control (crossings in slots 0 to 3, a single accept with W = 1 at the start of
 slot 4, a stream that is always ready and nonzero towers). They only narrow
 the environment, which is allowed for a cover, but both covers were reached
 at step 73 after 415 s of processor time with steps 72 and 73 checked, no less
-than the free cover took before, so the free cover is kept.
+than the free cover took before, so the free cover is kept. After the pipeline
+zero flags and the resets of the il_ro_buf registers read behind a flag, the
+free cover on ``smtbmc yices`` ran past the CI time-out of 3,600 s in ``make
+ci`` on the loaded machine and had reached neither cover statement after 40
+minutes alone on a quiet machine, and the steered variant none after 15
+minutes. ``smtbmc boolector`` reached both cover statements of the free cover
+in 156 s, and ``smtbmc bitwuzla`` the first in 90 s, so the task now runs on
+boolector.
 
 Two other engines were tried on the loaded machine and are not used.
 ``smtbmc bitwuzla`` was no faster than ``abc bmc3`` over the first 6 steps of
