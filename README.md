@@ -229,9 +229,11 @@ check that does not yet pass. Tests that fail are listed with their reasons in
 - `make gate` on the netlist of commit 2546ac8 passed both replays from X
   (531 cycles after reset each, no unknown output, no difference from the
   RTL), so the start-up X of `window_et` no longer reaches `obj_data`. Its
-  replays from random start values ran for far longer than those from X on
-  the loaded machine: RANDOM_STATUS. The target therefore failed, and no replay
-  from random start values has a result yet. The registers left without a
+  replays from random start values ran far longer than those from X (about 5
+  minutes each, 4.5 GB): `random1` ran into the 7,200 s time-out of the
+  target, and the three others were stopped after 20 to 50 minutes to keep
+  the machine within its memory beside a layout and the CI run. The target
+  therefore failed, and no replay from random start values has a result yet. The registers left without a
   reset are listed with their reasons in `syn/README.rst`. The synthesized
   files of il_ro_buf and il_mon were read in full for them after that run,
   which reset eight more register groups and added a reload of the il_ro_buf
