@@ -231,7 +231,8 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   RTL), so the start-up X of `window_et` no longer reaches `obj_data`. Its
   replays from random start values ran far longer than those from X (about 5
   minutes each, 4.5 GB): `random1` ran into the 7,200 s time-out of the
-  target, and the three others were stopped after 20 to 50 minutes to keep
+  target, and the three others were stopped after 30 minutes, 20 minutes and
+  at their start to keep
   the machine within its memory beside a layout and the CI run. The target
   therefore failed, and no replay from random start values has a result yet. The registers left without a
   reset are listed with their reasons in `syn/README.rst`. The synthesized
