@@ -232,9 +232,9 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   replays from random start values ran far longer than those from X (about 5
   minutes each, 4.5 GB): `random1` ran into the 7,200 s time-out of the
   target, and the three others were stopped after 30 minutes, 20 minutes and
-  at their start to keep
-  the machine within its memory beside a layout and the CI run. The target
-  therefore failed, and no replay from random start values has a result yet. The registers left without a
+  at their start to keep the machine within its memory beside a layout and
+  the CI run. The target therefore failed, and no replay from random start
+  values has a result yet. The registers left without a
   reset are listed with their reasons in `syn/README.rst`. The synthesized
   files of il_ro_buf and il_mon were read in full for them after that run,
   which reset eight more register groups and added a reload of the il_ro_buf
