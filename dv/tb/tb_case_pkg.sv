@@ -101,6 +101,9 @@ package tb_case_pkg;
     int    accept_block;
     int    limit;
     bit    flag_open;
+    // sent whole, cut by the next reset or not at all, as long as the events sent before that
+    // reset are the first ones of the list
+    bit    reset_open;
     // lost form of the records of lost_offset, seven beats each
     int    lost_offset  [$];
     beat_t lost_beats   [$];
@@ -756,7 +759,7 @@ package tb_case_pkg;
           drained_most.push_back(most);
         end
 
-        "may_drop", "flag_open", "lost_form", "copy": begin
+        "may_drop", "flag_open", "reset_open", "lost_form", "copy": begin
           tb_event entry;
           if (events.size() == 0) begin
             error("no event line before it");
@@ -774,6 +777,14 @@ package tb_case_pkg;
             "flag_open": begin
               if (!arity(tokens, 1, 1)) return 1;
               entry.flag_open = 1'b1;
+            end
+            "reset_open": begin
+              if (!arity(tokens, 1, 1)) return 1;
+              if (entry.partial) begin
+                error("reset_open on a partial event");
+                return 1;
+              end
+              entry.reset_open = 1'b1;
             end
             "lost_form": begin
               int offset;

@@ -312,6 +312,9 @@ package tb_env_pkg;
     int missing;
     int extra;
     int cut_events;
+    int open_events;
+    int open_whole;
+    int open_cut;
     int records;
     int last_number = -1;
 
@@ -543,6 +546,11 @@ package tb_env_pkg;
         end
         lost = resolve(found, 1'b1);
         if (by_reset) cut_events++;
+        if (stim.events[found].reset_open) begin
+          open_events++;
+          if (by_reset) open_cut++;
+          else open_whole++;
+        end
         if (same_event(cycle, stim.events[found], by_reset, lost)) begin
           exact++;
           if (!by_reset) records += stim.events[found].records;
@@ -612,7 +620,9 @@ package tb_env_pkg;
           return 0;
         end
       end
-      if (current.size() != chosen.size()) begin
+      // an open event cut by the reset is checked on the beats sent, which lack the last one
+      if (wanted.reset_open && by_reset ? current.size() >= chosen.size()
+                                        : current.size() != chosen.size()) begin
         log.error("stream", $sformatf(
                   "cycle %0d: event %0d (expect.txt:%0d) has %0d beats, expected %0d%s",
                   cycle,
@@ -624,7 +634,7 @@ package tb_env_pkg;
                   ));
         return 0;
       end
-      if (wanted.partial != by_reset) begin
+      if (wanted.partial != by_reset && !(wanted.reset_open && by_reset)) begin
         log.error("stream", $sformatf(
                   "cycle %0d: event %0d (expect.txt:%0d) %s",
                   cycle,
@@ -641,15 +651,17 @@ package tb_env_pkg;
     // in the first cycle after it counts for the stream rules
     function void cut(longint unsigned cycle);
       accept_seen = 1'b0;
-      last_number = -1;
       if (compare) begin
         if (current.size() != 0) finish_event(cycle, 1'b1);
         while (next_event < stim.events.size() && stim.events[next_event].reset <= reset_count)
         begin
-          void'(resolve(next_event, 1'b0));
+          if (stim.events[next_event].reset_open) open_events++;
+          else void'(resolve(next_event, 1'b0));
           next_event++;
         end
       end
+      // the dropped flag of the event cut here follows the numbers seen before the reset
+      last_number = -1;
       sent_size.delete();
       sent_last.delete();
       copy_now = 0;
@@ -1364,13 +1376,17 @@ package tb_env_pkg;
       sink.finish();
       if (sink.compare) begin
         section("events checked", log.total("stream"), $sformatf(
-                "%0d exact of %0d expected, %0d seen, %0d missing, %0d extra, %0d cut by reset, %0d records, %0d of %0d drained points, %0d dropped of %0d drops decided by the stream (%0d of them change if releases move by a cycle), %0d lost of %0d records with a lost form",
+                "%0d exact of %0d expected, %0d seen, %0d missing, %0d extra, %0d cut by reset, %0d open at a reset (%0d whole, %0d cut, %0d not sent), %0d records, %0d of %0d drained points, %0d dropped of %0d drops decided by the stream (%0d of them change if releases move by a cycle), %0d lost of %0d records with a lost form",
                 sink.exact,
                 stim.events.size(),
                 sink.seen,
                 sink.missing,
                 sink.extra,
                 sink.cut_events,
+                sink.open_events,
+                sink.open_whole,
+                sink.open_cut,
+                sink.open_events - sink.open_whole - sink.open_cut,
                 sink.records,
                 sink.drained_checked,
                 stim.drained_block.size(),

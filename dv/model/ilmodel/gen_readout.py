@@ -843,3 +843,69 @@ def readout_lost_mix():
                       "slots apart with three windows in error at L 481 early on, then every "
                       "10 slots after the stream has drained")
     return case
+
+
+@test
+def readout_lost_restart():
+    case = lossy_case("readout_lost_restart", 123, readout_value(480, 3))
+
+    # a burst at L 480 and W 3 through a restart: accepts go on in the drain slots, which write
+    # no row, and the crossings after the next crossing-zero write the rows of windows still
+    # being copied
+    restart = 560
+    burst = range(restart - 70, restart + 7)
+    light = range(burst[0] - 480, burst[-1] - 477)
+    accepts = []
+    for count in range(restart + 1):
+        fc = (1 if count == 0 else 0) | (ACCEPT if count in burst else 0)
+        slot = lossy_slot(case, fc, count in light)
+        if count in burst:
+            accepts.append(3)
+    case.apb_write(slot, 2, regs.CTRL, regs.CTRL_RESTART, err=0)
+    for count in range(restart + 1, restart + 7):
+        case.idle_slot(fc=ACCEPT, comment="drain, accept")
+        accepts.append(3)
+    waiting_blocks(case, 2)
+    for count in range(60):
+        lossy_slot(case, 1 if count == 0 else 0, False)
+    lossy_close(case, accepts, ())
+    case.notes.append(f"accepts in every slot from slot {burst[0]} at L 480 and W 3, a restart "
+                      f"requested in slot {restart} with an accept in each of its six drain "
+                      "slots, two waiting blocks, then 60 crossings from a crossing-zero")
+    return case
+
+
+@test
+def readout_lost_reset():
+    case = lossy_case("readout_lost_reset", 124, readout_value(480, 3))
+
+    # a burst at L 480 and W 3 up to a reset, with records lost, drops decided by the stream and
+    # copies pending at the reset, then the same again from the first cycle after it
+    burst = range(490, 570)
+    light = range(burst[0] - 480, burst[-1] - 477)
+    accepts = []
+    last = burst[-1]
+    for count in range(last + 1):
+        fc = (1 if count == 0 else 0) | (ACCEPT if count in burst else 0)
+        if count == last:
+            case.slot(None, fc=fc, comment="no frames, reset follows")
+        else:
+            lossy_slot(case, fc, count in light)
+        if count in burst:
+            accepts.append(3)
+    case.stim.reset(5)
+
+    burst = range(490, 530)
+    light = range(burst[0] - 480, burst[-1] - 477)
+    for count in range(burst[-1] + 40):
+        fc = (1 if count == 0 else 0) | (ACCEPT if count in burst else 0) | (2 if count == 2 else 0)
+        slot = lossy_slot(case, fc, count in light)
+        if count == 1:
+            case.commit_window(slot, 480, 3)
+        if count in burst:
+            accepts.append(3)
+    lossy_close(case, accepts, ())
+    case.notes.append("accepts in every slot from slot 490 to 569 at L 480 and W 3, a reset "
+                      "after slot 569, then from the first cycle after it a crossing-zero, READOUT "
+                      "committed again and accepts in slots 490 to 529")
+    return case

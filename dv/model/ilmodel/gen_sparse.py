@@ -379,3 +379,205 @@ def sparse():
     case.notes.append(f"{len(found)} crossings, {len(intents)} with one e/γ candidate or one jet "
                       "alone, checked in the model before the case was written")
     return case
+
+
+# accepts around a reset are placed for a sink taking one beat in this many cycles
+RESET_SINK = {"always": 2, "random": 3}
+RESET_CYCLES = 5
+
+
+class ResetRuns:
+    """Runs from a crossing-zero, each but the last ended by a reset in mid-traffic, every
+    crossing chosen against the last one written on its pipeline row, in its own run or in one
+    before a reset. A run's last crossing carries no frames, so that none runs into the reset."""
+
+    def __init__(self, case, pattern):
+        self.case = case
+        self.factor = RESET_SINK[pattern]
+        self.last = {}
+        self.runs = 0
+        self.accepts = []
+        self.counts = {"error": 0, "before": 0, "same": 0}
+        self.pairs = {}
+
+    def choose(self, number, last):
+        rng = self.case.rng
+        prior = self.last.get(number % geo.PIPE_DEPTH)
+        if last:
+            kind, raw, used = EMPTY, None, None
+        else:
+            if prior is None or prior[0] == DENSE and self.runs == 0:
+                kind = str(rng.choice([DENSE, SPARSE, EMPTY], p=[0.85, 0.1, 0.05]))
+            elif prior[0] == DENSE:
+                kind = SPARSE if rng.random() < 0.65 else EMPTY
+            else:
+                kind = DENSE if rng.random() < 0.5 else SPARSE
+            raw, used = sparse_grid(rng, prior[2] if prior else None) if kind == SPARSE \
+                else (None, None)
+            if kind == DENSE:
+                raw = dense(rng)
+            elif kind == EMPTY:
+                raw = traffic.empty()
+        self.last[number % geo.PIPE_DEPTH] = (kind, self.runs, used)
+        return kind, raw, prior
+
+    def run(self, length, first, commits, forced, placed, final=False):
+        """One run of `length` slots with READOUT `first` (L, W) at the crossing-zero, commits
+        written in slot k and in force from k + 2, the forced accepts, and accepts placed in the
+        slots of `placed` where the slow sink leaves room."""
+        case = self.case
+        reach = geo.PIPE_DEPTH - 32 if geo.PIPE_DEPTH >= 64 else 4
+        capacity = 4 * geo.DERAND_EVENTS
+
+        grids, kinds, priors, setting = [], [], [], []
+        current, pending = first, {}
+        for number in range(length):
+            current = pending.pop(number, current)
+            setting.append(current)
+            if number in commits:
+                pending[number + 2] = commits[number]
+            kind, raw, prior = self.choose(number, number == length - 1 and not final)
+            grids.append(raw)
+            kinds.append(kind)
+            priors.append(prior)
+
+        def window(number):
+            latency, size = setting[number]
+            size = size or 1
+            slots = range(number - latency, number - latency + size)
+            error = any(x < 0 or not 4 <= number - x <= reach for x in slots)
+            return slots, error
+
+        def interesting(number):
+            slots, error = window(number)
+            return error or any(priors[x] is not None and (priors[x][1] < self.runs
+                                                           or priors[x][0] != kinds[x]
+                                                           or kinds[x] == SPARSE)
+                                for x in slots)
+
+        # every accept is checked against the slow sink, which a reset empties
+        accepts, held, sink, last = {}, [], 0, -3
+        for number in range(length):
+            if number not in forced:
+                if number not in placed or number - last < 3 or min(
+                        (abs(number - other) for other in forced), default=9) < 3:
+                    continue
+                if not (interesting(number) or number - last >= 20):
+                    continue
+            slots, error = window(number)
+            size = 1 if error else setting[number][1] or 1
+            cycle = geo.PHASES * number
+            occupancy = sum(crossings for end, crossings in held if end > cycle)
+            # placed accepts leave half of the derandomizer to the forced ones
+            limit = capacity - SPARE_CROSSINGS if number in forced else capacity // 2
+            if occupancy + size > limit:
+                if number in forced:
+                    raise ModelError(f"{case.name}: the forced accept in slot {number} of run "
+                                     f"{self.runs} does not fit beside {occupancy} crossings")
+                continue
+            beats = 1 if error else 1 + sum(record_beats(grids[x]) for x in slots)
+            sink = max(sink, cycle + COPY_CYCLES) + self.factor * beats
+            held.append((sink, size))
+            accepts[number] = size
+            last = number
+            if error:
+                self.counts["error"] += 1
+                continue
+            for x in slots:
+                if priors[x] is None:
+                    continue
+                self.counts["before" if priors[x][1] < self.runs else "same"] += 1
+                pair = f"{kinds[x]} after {priors[x][0]}"
+                self.pairs[pair] = self.pairs.get(pair, 0) + 1
+
+        # crossing-zero in the first slot, in the first cycle after a reset
+        emitted = grids if not final else grids[:-1]
+        for number, raw in enumerate(emitted):
+            fc = (1 if number == 0 else 0) | (ACCEPT if number in accepts else 0)
+            fc |= 2 if number - 1 in commits else 0
+            comment = kinds[number] if raw is not None else "no frames, reset follows"
+            slot = case.slot(raw, fc=fc, comment=comment)
+            if number == 0 and self.runs:
+                case.apb_read(slot, 0, regs.ID, regs.CHIP_ID, 0)
+            if number in commits:
+                case.commit_window(slot, *commits[number])
+        self.accepts += list(accepts.values())
+        self.runs += 1
+        if final:
+            case.close(grids[-1], accepts=self.accepts)
+        else:
+            case.stim.reset(RESET_CYCLES)
+        return accepts
+
+    def note(self):
+        return (f"{self.runs} runs, {len(self.accepts)} accepts, {self.counts['error']} windows "
+                f"in error, {self.counts['before']} crossings read whose row was last written "
+                f"before a reset and {self.counts['same']} after one in the same run: "
+                + ", ".join(f"{self.pairs[pair]} {pair}" for pair in sorted(self.pairs)))
+
+
+def check_reset_margin(case, factor):
+    """The kept accepts of the model against the slow sink, run by run."""
+    capacity = 4 * geo.DERAND_EVENTS
+    held, sink, reset = [], 0, None
+    for event in case.readout.events:
+        if event.dropped:
+            raise ModelError(f"{case.name}: accept {event.number} is dropped")
+        if event.reset != reset:
+            held, sink, reset = [], 0, event.reset
+        size = 1 if event.error else event.window
+        occupancy = sum(crossings for end, crossings in held if end > event.cycle)
+        if occupancy + size > capacity:
+            raise ModelError(f"{case.name}: the accept at cycle {event.cycle} would not fit "
+                             f"beside {occupancy} crossings with a slow sink")
+        sink = max(sink, event.cycle + COPY_CYCLES) + factor * len(event.beats)
+        held.append((sink, size))
+
+
+def reset_stale(name, seed, pattern):
+    from . import gen
+
+    full = geo.CURRENT is geo.FULL
+    case = ReadoutCase(name, seed, Ready(pattern, 0, 0))
+    settings = gen.menu_settings(case.rng)
+    first = (8, 3) if full else (4, 1)
+    settings[regs.READOUT] = readout_value(*first)
+    case.start(settings)
+    case.skew = case.rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    runs = ResetRuns(case, pattern)
+    idle = (regs.shadow_reset()[regs.READOUT] & 0x1FF, regs.shadow_reset()[regs.READOUT] >> 16)
+
+    if full:
+        # the pipeline written all over before each reset, then windows that reach rows last
+        # written before it, at L 8 and at the far end of the window range
+        length = geo.PIPE_DEPTH + 48
+        runs.run(length, first, {}, {length - 7, length - 4, length - 1},
+                 range(12, length - 60))
+        far = set(range(110, 477, 37)) | {477, 480, 483}
+        runs.run(length, idle, {1: (8, 2), 100: (480, 3)},
+                 {0, 4, 8, 11, length - 4, length - 1} | far,
+                 set(range(14, 96)) | set(range(486, length - 60)))
+        runs.run(60, idle, {1: (8, 1)}, {0, 4, 8, 11}, range(14, 58), final=True)
+    else:
+        # the four rows read in turn right after a reset, and at L 4 before it
+        runs.run(40, first, {}, {33, 36, 39}, range(4, 28))
+        for forced in ({0, 4, 7}, {0, 3, 6}, {0, 5, 8}):
+            runs.run(20, idle, {1: (4, 1)}, forced | {13, 16, 19}, range(10, 12))
+        runs.run(20, idle, {1: (4, 1)}, {0, 4, 7}, range(10, 18), final=True)
+    case.notes.append(f"ready {pattern}, a reset of {RESET_CYCLES} cycles after each run but the "
+                      "last, with events in flight and copies pending, and a crossing-zero "
+                      "with an accept in the first cycle after it")
+    case.notes.append(runs.note())
+    case.run()
+    check_reset_margin(case, RESET_SINK[pattern])
+    return case
+
+
+@test
+def readout_reset_stale():
+    return reset_stale("readout_reset_stale", 121, "always")
+
+
+@test
+def readout_reset_stale_random():
+    return reset_stale("readout_reset_stale_random", 122, "random")

@@ -30,6 +30,12 @@ PIPE_ROWS = 4
 WRITE_FULL, WRITE_REDUCED = 27, 22
 COPY_START = 3
 
+# Events in flight at a reset with a free stream may be sent whole, cut or not at all. Those that
+# a sink taking one beat in this many cycles, from RESET_SINK_START cycles after the accept,
+# would have taken before the reset are expected whole.
+RESET_SINK_CYCLES = {"always": 2, "random": 3}
+RESET_SINK_START = 64
+
 RO_WATERMARK = 0x8000
 RO_OCCUPANCY = 0x8004
 RO_ACCEPT_COUNT = 0x8008
@@ -74,6 +80,7 @@ class Event:
     may_drop: bool = False
     flag_open: bool = False
     copy: list = field(default_factory=list)
+    open: bool = False
 
 
 @dataclass
@@ -112,7 +119,6 @@ class Readout:
         self.mark_changes = [(0, watermark_reset())]
         self.throttle_clears = [0]
         self.late_reads = []
-        self.drop_open = False
         self.throttle = None
         self.trial = False
         self.beats = None
@@ -133,6 +139,7 @@ class Readout:
         self.next_number = 0
         self.held = 0
         self.drop_pending = False
+        self.drop_open = False
         self.last_accept = None
         self.counter = {address: 0 for address in COUNTERS}
         self.watermark = watermark_reset()
@@ -207,7 +214,9 @@ class Readout:
         self.held += size
         if self.schedule is not None:
             beats = self.beats.get(cycle) if self.beats else None
-            self.kept.append(self.schedule.place(cycle, size, error, window, beats))
+            held = self.schedule.place(cycle, size, error, window, beats)
+            event.open = held.open
+            self.kept.append(held)
         event.after_drop = self.drop_pending
         event.flag_open = self.drop_open
         self.drop_pending = False
@@ -246,6 +255,7 @@ class Readout:
         self.drop_open = True
         beats = self.beats.get(cycle) if self.beats else None
         held = self.schedule.place(cycle, size, error, window, beats, counted=False)
+        event.open = held.open
         self.kept.append(held)
         for address in (RO_DROP_COUNT, regs.IRQ_STATUS):
             self.control.unsettle(address, cycle, self.timeline.cycles + 1,
@@ -323,7 +333,9 @@ class Readout:
             self.throttle = self.throttle_trace()
             self.fill_late_reads()
         if self.ready.lossy and self.schedule is not None:
-            CopySequence(self.control.slots, self.reset_starts).follow(self.events)
+            for number in sorted({event.reset for event in self.events}):
+                group = [event for event in self.events if event.reset == number]
+                CopySequence(self.control.slots, self.reset_starts, number).follow(group)
 
     def throttle_trace(self):
         """Occupancy of every cycle for the earliest and the latest releases, and throttle for
@@ -407,8 +419,8 @@ class Readout:
                 output += [("event", event) for event in group]
                 continue
             if cut_at > self.ready_cycle:
-                raise StimulusError(f"events are in flight at the reset in cycle {cut_at} with "
-                                    "the stream free, so what was sent is not pinned down")
+                output += self.free_at_reset(group, cut_at)
+                continue
             for event in group:
                 if budget <= 0:
                     break
@@ -422,15 +434,17 @@ class Readout:
             lines += self.schedule.lines(self)
         lines.append(f"stream {len(output)}")
         for kind, event in output:
-            beats = event.beats if kind == "event" else event.beats[:event.sent]
+            beats = event.beats[:event.sent] if kind == "partial" else event.beats
             words = " ".join(f"{beat:016x}" for beat in beats)
-            lines.append(f"{kind} {event.reset} {words}")
+            lines.append(f"{'partial' if kind == 'partial' else 'event'} {event.reset} {words}")
             if event.may_drop:
                 size = 1 if event.error else event.window
                 block = self.timeline.block_start.index(event.cycle)
                 lines.append(f"may_drop {block} {4 * geo.DERAND_EVENTS - size}")
             if event.flag_open:
                 lines.append("flag_open")
+            if kind == "open":
+                lines.append("reset_open")
             lost = 0
             for _, _, _, mask in event.copy:
                 lost |= mask
@@ -443,6 +457,22 @@ class Readout:
         if self.schedule is not None:
             return lines + self.throttle_cycle_lines()
         return lines + self.throttle_lines()
+
+    def free_at_reset(self, group, cut_at):
+        """The events of a free stream before a reset, those the slow sink would not have
+        taken by then left open."""
+        if self.schedule is not None:
+            return [("open" if event.open else "event", event) for event in group]
+        if self.ready.block or self.ready.beats or self.ready.pattern not in RESET_SINK_CYCLES:
+            raise StimulusError(f"events are in flight at the reset in cycle {cut_at} with "
+                                "the stream free, so what was sent is not pinned down")
+        output = []
+        sink = 0
+        for event in group:
+            start = max(sink, event.cycle + RESET_SINK_START)
+            sink = start + RESET_SINK_CYCLES[self.ready.pattern] * len(event.beats)
+            output.append(("event" if sink < cut_at else "open", event))
+        return output
 
     def throttle_cycle_lines(self):
         """throttle in every slot block cycle where it is pinned down, by cycle index
@@ -529,10 +559,12 @@ class Readout:
 @dataclass
 class Held:
     """A kept event in the derandomizer: accept cycle, crossings counted at the earliest and at
-    the latest releases, and the first cycle it is no longer held in each."""
+    the latest releases, and the first cycle it is no longer held in each. An open event may
+    still be held at the next reset, which discards it."""
     accept: int
     size: tuple
     release: tuple
+    open: bool = False
 
 
 class Schedule:
@@ -543,8 +575,6 @@ class Schedule:
     def __init__(self, ready, timeline):
         if ready.pattern != "always" or ready.beats:
             raise StimulusError("a scheduled sink is ready in every cycle it is not held")
-        if len(timeline.resets) > 1:
-            raise StimulusError("a scheduled sink takes no reset after the first")
         self.ready = ready
         self.timeline = timeline
         starts = timeline.block_start
@@ -556,7 +586,9 @@ class Schedule:
         self.holds = [(at(first), at(last)) for first, last in ready.holds]
         self.drained = [at(block) for block in ready.drained]
         self.loose = set(timeline.loose)
+        self.resets = [first for first, _ in timeline.resets[1:]]
         self.sink = 0
+        self.placed = 0
 
     def free(self, cycle):
         return cycle >= self.free_from and not any(first <= cycle < last
@@ -567,8 +599,17 @@ class Schedule:
         (not counted), which is taken as absent at the earliest."""
         later = [first for first in self.drained if first > accept]
         latest = later[0] + 1 if later else self.timeline.cycles + 2
+
+        # a reset empties the sink and discards what is still held
+        cut = min((first for first in self.resets if first > accept), default=None)
+        if any(self.placed < first < accept for first in self.resets):
+            self.sink = 0
+        self.placed = accept
+        open_at_reset = cut is not None and latest > cut
+        if cut is not None:
+            latest = min(latest, cut)
         if not counted:
-            return Held(accept, (0, size), (accept + 1, latest))
+            return Held(accept, (0, size), (accept + 1, latest), open_at_reset)
 
         # a blocking access lasts longer in the testbench than here, so the events still
         # going out when one starts are taken as leaving there at the earliest
@@ -588,10 +629,12 @@ class Schedule:
                     break
             cycle += 1
         earliest = cycle + 1 if cycle < end else end + 1
+        if cut is not None:
+            earliest = min(earliest, cut)
         if earliest > latest:
             raise StimulusError(f"the event accepted at cycle {accept} cannot be sent by the "
                                 f"drained block at cycle {later[0]}")
-        return Held(accept, (size, size), (earliest, latest))
+        return Held(accept, (size, size), (earliest, latest), open_at_reset)
 
     def check_drained(self, readout):
         """Events sent by each drained block, fewest and most."""
@@ -599,8 +642,8 @@ class Schedule:
         sent = readout.sent()
         for block, first in zip(self.ready.drained, self.drained):
             before = [event for event in sent if event.cycle < first]
-            self.expected.append((block, sum(not event.may_drop for event in before),
-                                  len(before)))
+            self.expected.append((block, sum(not event.may_drop and not event.open
+                                             for event in before), len(before)))
 
     def lines(self, readout):
         lines = [f"hold {first} {last}" for first, last in self.ready.holds]
@@ -615,13 +658,15 @@ class CopySequence:
     first cycle in which the next row could be read, and that is the copy state. Every event
     gets the states it may meet, with their successors and lost records."""
 
-    def __init__(self, slots, reset_starts):
+    def __init__(self, slots, reset_starts, number=None):
         offset = WRITE_FULL if geo.PIPE_DEPTH >= 64 else WRITE_REDUCED
-        last_reset = max(reset_starts, default=-1)
+        number = len(reset_starts) if number is None else number
+        begin = reset_starts[number - 1] if number else -1
+        end = reset_starts[number] if number < len(reset_starts) else None
         self.writes = set()
         self.written = {}
         for slot in slots:
-            if slot.crossing and slot.cycle > last_reset:
+            if slot.crossing and slot.cycle > begin and (end is None or slot.cycle < end):
                 self.writes.update(range(slot.cycle + offset, slot.cycle + offset + PIPE_ROWS))
                 self.written[slot.count] = slot.cycle + offset + PIPE_ROWS - 1
         self.last = max(self.written, default=0)
@@ -653,8 +698,7 @@ class CopySequence:
         return cycle, lost
 
     def follow(self, events):
-        if len({event.reset for event in events}) > 1:
-            raise StimulusError("a lossy sink takes no reset after the first")
+        """The events of one run from reset, whose copy sequence starts empty."""
         number = {}
         states = {0}
         for event in events:

@@ -5,8 +5,8 @@ from ilmodel import regs, traffic
 from ilmodel.gen_readout import ACCEPT, ReadoutCase, readout_value
 from ilmodel.chip import SlotRecord
 from ilmodel.readout import (RO_ACCEPT_COUNT, RO_DROP_COUNT, RO_OCCUPANCY, RO_THROTTLE_COUNT,
-                             RO_WATERMARK, CopySequence, Event, Library, Ready, lost_beats,
-                             record_beats)
+                             RO_WATERMARK, WRITE_FULL, CopySequence, Event, Library, Ready,
+                             lost_beats, record_beats)
 from ilmodel.stim import StimulusError
 
 
@@ -207,6 +207,37 @@ def check_copy_sequence():
     sequence, _ = copy_case([(count, count != 522) for count in range(560)], [])
     assert sequence.overwritten(10) is None
     assert sequence.overwritten(11) == 100 + 9 * 523 + 30
+
+
+def check_copy_sequence_per_reset():
+    # the writes of the first run neither take copy cycles nor lose records of the second
+    records = [SlotRecord(100 + 9 * count, count, True, 0, False, 0, None, 0)
+               for count in range(40)]
+    records += [SlotRecord(1000 + 9 * count, count, True, 0, False, 0, None, 1)
+                for count in range(10)]
+    first = CopySequence(records, [0, 500], 1)
+    second = CopySequence(records, [0, 500], 2)
+    assert first.overwritten(0) is None and max(first.written) == 39
+    assert max(second.written) == 9 and 100 + WRITE_FULL not in second.writes
+    assert second.free(1000 + WRITE_FULL) == 1000 + WRITE_FULL + 4
+
+
+def check_free_stream_at_reset():
+    # events the slow sink has not taken by the reset are open, the later run is not
+    raw = traffic.empty()
+    case = readout_case(6, 1)
+    case.slot(raw, fc=1)
+    for number in range(1, 40):
+        case.slot(raw, fc=ACCEPT if number in (10, 36, 39) else 0)
+    case.stim.reset(5)
+    case.slot(raw, fc=1 | ACCEPT)
+    for number in range(1, 12):
+        case.slot(raw, fc=ACCEPT if number == 10 else 0)
+    case.close(raw, accepts=[1] * 5)
+    case.run()
+    lines = case.readout.lines()
+    kinds = [line.split()[0] for line in lines if line.split()[0] in ("event", "reset_open")]
+    assert kinds == ["event", "event", "reset_open", "event", "reset_open", "event", "event"]
 
 
 def check_reduced_record_layout():
