@@ -220,6 +220,9 @@ Expectation
        r (decimal) is the number of ``reset`` commands before the accept.
    * - ``partial <r> <beat 0> ... <beat k>``
      - the beats of an event that the next reset cuts after beat k
+   * - ``reset_open``
+     - follows an event line. Before the next reset the event may be sent
+       whole, cut after any of its beats, or not at all
    * - ``throttle <p>``
      - ``throttle`` must be high at phase 0 in fewer than p percent
        (decimal) of the slot blocks
@@ -366,9 +369,13 @@ loses and no other, and an event met in a state that its lines do not list
 fails.
 
 The first cycle of a reset ends the event in progress, which must then match
-a ``partial`` line, and every event expected before the reset that was not
-seen is missing. After the last cycle, beats without ``m_axis_tlast`` and
-events not seen fail the test.
+a ``partial`` line or be the first beats of an event with a ``reset_open``
+line, and every event expected before the reset that was not seen is missing
+unless it has a ``reset_open`` line. An event passed over by a later one is
+missing in every case, so the events sent before a reset are always the first
+ones of the list. The report counts the open events sent whole, cut and not
+sent. After the last cycle, beats without ``m_axis_tlast`` and events not seen
+fail the test.
 
 The sink samples ``throttle`` in the first cycle of every slot block outside
 reset and reports the fraction of blocks with ``throttle`` high. A
@@ -639,6 +646,23 @@ with the same name.
        one and two slots apart with three windows in error at L 481 early in
        that run, then accepts 10 slots apart
      - as ``readout_lost``
+   * - ``readout_lost_restart``
+     - accepts in every slot at L 480 and W 3 from slot 490, a restart
+       requested in slot 560 with an accept in each of the six drain slots,
+       two waiting blocks, then 60 crossings from a crossing-zero. Of the
+       records read, 18 have a drain slot as the next slot on their row and 99
+       a crossing after the restart
+     - as ``readout_lost``, with a drain slot overwriting no row and the
+       crossings after the restart overwriting the rows of windows still to
+       be copied
+   * - ``readout_lost_reset``
+     - accepts in every slot at L 480 and W 3 from slot 490 to 569, a reset
+       after slot 569, then a crossing-zero in the first cycle after it,
+       ``READOUT`` committed again and accepts in slots 490 to 529
+     - as ``readout_lost``, with the copy sequence started again at the
+       reset and events numbered from 0 after it. The 80 events before the
+       reset are open at it, because no drained block lies between them and
+       the reset
    * - ``readout_inject``
      - accepts of injected crossings, first with every link injected on
        every crossing, then half of the links on test pulses with a masked
@@ -660,6 +684,32 @@ with the same name.
      - every event and record equal to the model, so no bitmap bit or code
        of the crossing written one pipeline depth earlier shows, every frame
        exact
+   * - ``readout_reset_stale``
+     - three runs from a crossing-zero, the first two ended by a reset of
+       five cycles right after a slot with an accept, so events are in flight
+       and copies pending at each reset. The first run writes every pipeline
+       row, mostly with dense crossings, at L 8 and W 3. Each later run starts
+       with a crossing-zero, an accept and an APB setup phase in the first
+       cycle after the reset, and its crossings are chosen against the last
+       crossing written on their row, before the reset or in the same run,
+       as in ``readout_stale``. The second run reads at L 8 and W 2 and then
+       at L 480 and W 3, with accepts every 37 slots whose windows reach rows
+       last written before the reset, and the third at L 8 and W 1. In the
+       full build, 95 accepts, 15 windows in error, 104 crossings read whose
+       row was last written before a reset and 9 whose row was last written
+       earlier in the same run, 87 of these 113 sparse or empty after a dense
+       crossing. The reduced build has five runs at L 4 and W 1, in which
+       rows 0 to 3 are read right after the resets. ``always`` ready
+     - every event and record equal to the model: every window that reaches a
+       slot before the first start after the reset in error, the other
+       windows with the crossings written since the reset and no code or
+       bitmap bit of an older one, events numbered from 0 after each reset,
+       and the events sent before each reset the first ones of the list, the
+       last possibly cut
+   * - ``readout_reset_stale_random``
+     - as ``readout_reset_stale`` with ``random`` ready and another seed (88
+       accepts, 98 crossings read whose row was last written before a reset)
+     - as ``readout_reset_stale``
    * - ``monitor_meet``
      - clearing writes swept one cycle at a time across the steps of the
        link, rate and self-check counters and ``SELFCHECK_STATUS``, a
@@ -1125,16 +1175,22 @@ Limitations
   (``ready`` with 0 beats), where the occupancy is the sum of the events
   held, and under a hold schedule where its two occupancy bounds agree (see
   the model description). Elsewhere every accept is taken as kept.
-* Accepts less than three slots apart are made only in ``readout_lost`` and
-  ``readout_lost_mix``, in the full build, with L 480 and a stream that is
+* Accepts less than three slots apart are made only in the four
+  ``readout_lost`` tests, in the full build, with L 480 and a stream that is
   always ready. The reduced build cannot lose a record, because U = 4 allows
   only W = 1, whose four rows fit in the five free cycles of a slot.
 * While every slot carries a crossing, t(s) + 3 is a pipeline write cycle, so
-  the tests cannot tell the copy start of the specification from t(s) + 4. No
-  lossy case has a slot without a crossing, a reset or a restart while copies
-  are pending.
-* None of the drops that the sink decides from the stream in ``readout_lost``
-  and ``readout_lost_mix`` (seed 1) would change if every last beat came one
+  the tests cannot tell the copy start of the specification from t(s) + 4.
+  The drain slots of ``readout_lost_restart`` leave t(s) + 3 free, but its
+  accepts there meet a copy sequence that is already behind.
+* The specification does not bound the time the chip takes to send an event.
+  Where a reset follows a free stream, an event is expected whole before the
+  reset when a sink taking one beat in two cycles (three with ``random``
+  ready) from 64 cycles after the accept would have taken it by then, and the
+  others are open (``reset_open``). With a hold schedule, an event is open at
+  a reset when no drained block comes between its accept and the reset.
+* None of the drops that the sink decides from the stream in the four
+  ``readout_lost`` tests (seed 1) would change if every last beat came one
   cycle earlier or later, so the cycle in which an event stops being held is
   not tested. The hold and release lines work on whole blocks and cannot place
   a last beat next to an accept.

@@ -285,18 +285,26 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   within the idle time the generator leaves, which the specification does not
   require, and the testbench fails them if it has not. `throttle` still never
   rises in the two acceptance runs.
-- Accepts less than three slots apart are made only in `readout_lost` and
-  `readout_lost_mix`, in the full build, with L 480 and a stream that is always
-  ready. Every record and event is checked exactly there. The testbench decides
-  each drop that depends on the stream timing from the occupancy of the stream
-  it sees (with seed 1, 8 of 19 and 17 of 92 such accepts were dropped), and the
-  model gives the lost records for every copy state those drops can lead to (21
-  and 3 records lost). While every slot carries a crossing, t(s) + 3 is a
-  pipeline write cycle, so the tests cannot tell the copy start from t(s) + 4.
-  No lossy case has a slot without a crossing, or a reset or a restart while
-  copies are pending. No stream-decided drop in those runs would change if every
-  last beat moved by one cycle, so the cycle in which an event stops being held
-  is not tested.
+- Accepts less than three slots apart are made only in `readout_lost`,
+  `readout_lost_mix`, `readout_lost_restart` and `readout_lost_reset`, in the
+  full build, with L 480 and a stream that is always ready. Every record and
+  event is checked exactly there. The testbench decides each drop that depends
+  on the stream timing from the occupancy of the stream it sees (with seed 1,
+  8 of 19, 17 of 92, 33 of 56 and 8 of 24 such accepts were dropped), and the
+  model gives the lost records for every copy state those drops can lead to
+  (21, 3, 19 and 24 records lost). In `readout_lost_restart` the accepts go on
+  through the six drain slots of a restart, which write no row, and the
+  crossings after the next crossing-zero overwrite rows still being copied. In
+  `readout_lost_reset` a reset comes right after an accept in the burst, with
+  copies pending in 207 of the 212 copy states the model allows, and a second
+  burst follows it. The 80 events before that reset are open at it (sent
+  whole, cut or not at all), because no drained block comes between them and
+  the reset, so the sink decides no drop among those not sent (25 were sent
+  whole, 1 was cut and 54 were not sent). While every slot carries a crossing,
+  t(s) + 3 is a pipeline write cycle, so the tests cannot tell the copy start
+  from t(s) + 4. No stream-decided drop in those runs would change if every
+  last beat moved by one cycle, so the cycle in which an event stops being
+  held is not tested.
 - A meet of a register access with a change by the chip is checked at the top
   level by sweeping the access one cycle at a time across the window of the
   change (`monitor_meet`, `monitor_meet_spy`, `monitor_meet_inject`,
@@ -330,7 +338,8 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   checked at phase 0 of each block, not in every cycle.
 - The model and its generators refuse a resync, accept or test pulse in the
   cycle in which a drained slot stops, because the Restart section of the
-  specification gives the effect of a crossing-zero there only.
+  specification gives the effect of a crossing-zero there only. No test makes
+  one, and `readout_lost_restart` accepts in the six drain slots only.
 - The soak tests (`soak`, `soak_short`) assume that the readout stream with
   random ready keeps every event. Their generator checks only that the
   derandomizer would still hold every event with a sink taking one beat in three
@@ -341,20 +350,24 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   both sides of every fourth accept, and `RO_OCCUPANCY` and `RO_THROTTLE_COUNT`
   are not read, because with random ready the model does not pin them down.
 - `readout_stale` reads crossings against the crossing written one pipeline
-  depth earlier on the same row only within one run from reset, with a stream
-  that is always ready. No reset comes between the two writes of a row,
-  because the model refuses a reset after events were sent by a free stream,
-  so no test reads a row whose last write came before a reset. Its first
-  pipeline depth of crossings is read against whatever the macros hold after
-  the first reset. Its accepts are placed for a
-  sink that takes one beat in two cycles and starts an event 64 cycles after
-  its accept, which the specification does not require. They leave eight
-  crossings of the derandomizer free with that sink, and the generator stops
-  unless every event fits with it. In
-  the reduced build the core has four towers, so a sparse crossing there holds
-  one nonzero tower of four and only its eight empty crossings read after a
-  dense one leave the whole core zero. `sparse` makes no accepts, so its
-  crossings are checked on the object links only.
+  depth earlier on the same row within one run from reset, with a stream that
+  is always ready. `readout_reset_stale` and `readout_reset_stale_random` read
+  rows whose last write came before a reset in mid-traffic, in both builds,
+  with a stream that is always ready and with random ready. The first pipeline
+  depth of crossings after the first reset of these tests is read against
+  whatever the macros hold. Their accepts are placed for a sink that takes one
+  beat in two cycles (three with random ready) and starts an event 64 cycles
+  after its accept, which the specification does not require. With that sink
+  `readout_stale` leaves eight crossings of the derandomizer free and the
+  reset tests leave half of it free for the accepts they do not force, and the
+  generator stops unless every event fits. The same sink decides which events
+  must have been sent whole before a reset with the stream free, and the
+  others may be sent whole, cut or not at all (14 in each of the two tests in
+  the full build, of which 9 and 5 were sent whole and 1 cut). In the reduced
+  build the core has four towers, so a sparse crossing there holds one nonzero
+  tower of four and only its eight empty crossings read after a dense one
+  leave the whole core zero. `sparse` makes no accepts, so its crossings are
+  checked on the object links only.
 - Gap-free sending inside a readout event rests on a 12-beat output queue
   margin in il_ro_buf_zs, not on construction. The specification does not
   require it.
