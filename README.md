@@ -294,7 +294,9 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   model gives the lost records for every copy state those drops can lead to
   (21, 3, 19 and 24 records lost). In `readout_lost_restart` the accepts go on
   through the six drain slots of a restart, which write no row, and the
-  crossings after the next crossing-zero overwrite rows still being copied. In
+  crossings after the next crossing-zero overwrite rows still being copied. It
+  makes no accept after that crossing-zero, because the model does not predict
+  a window of crossings from before a restart read after it. In
   `readout_lost_reset` a reset comes right after an accept in the burst, with
   copies pending in 207 of the 212 copy states the model allows, and a second
   burst follows it. The 80 events before that reset are open at it (sent
@@ -355,19 +357,23 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   rows whose last write came before a reset in mid-traffic, in both builds,
   with a stream that is always ready and with random ready. The first pipeline
   depth of crossings after the first reset of these tests is read against
-  whatever the macros hold. Their accepts are placed for a sink that takes one
-  beat in two cycles (three with random ready) and starts an event 64 cycles
-  after its accept, which the specification does not require. With that sink
-  `readout_stale` leaves eight crossings of the derandomizer free and the
-  reset tests leave half of it free for the accepts they do not force, and the
-  generator stops unless every event fits. The same sink decides which events
-  must have been sent whole before a reset with the stream free, and the
-  others may be sent whole, cut or not at all (14 in each of the two tests in
-  the full build, of which 9 and 5 were sent whole and 1 cut). In the reduced
-  build the core has four towers, so a sparse crossing there holds one nonzero
-  tower of four and only its eight empty crossings read after a dense one
-  leave the whole core zero. `sparse` makes no accepts, so its crossings are
-  checked on the object links only.
+  whatever the macros hold. In the reduced build the accept in the first cycle
+  after a reset reads at the reset value of `READOUT` (L 100), which lies
+  beyond U = 4, so it is in error whether or not the window check sees the
+  reset, and only the full build tests that check. The accepts of the three
+  tests are placed for a sink that takes one beat in two cycles (three with
+  random ready) and starts an event 64 cycles after its accept, which the
+  specification does not require. With that sink `readout_stale` leaves eight
+  crossings of the derandomizer free and the reset tests leave half of it free
+  for the accepts they do not force, and the generator stops unless every
+  event fits. The same sink decides which events must have been sent whole
+  before a reset with the stream free, and the others may be sent whole, cut
+  or not at all (14 in each of the two tests in the full build, of which 9 and
+  5 were sent whole and 1 cut). In the reduced build the core has four towers,
+  so a sparse crossing there holds one nonzero tower of four and only its
+  eight empty crossings read after a dense one leave the whole core zero.
+  `sparse` makes no accepts, so its crossings are checked on the object links
+  only.
 - Gap-free sending inside a readout event rests on a 12-beat output queue
   margin in il_ro_buf_zs, not on construction. The specification does not
   require it.
