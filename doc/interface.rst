@@ -241,6 +241,9 @@ During these six slots ``STATUS.DRAINING`` is set, crossing-zeros are ignored
 and counted, and the other fast commands act as usual. At the cycle that would
 be phase 0 of slot k + 7 the slot stops, ``STATUS.WAITING`` is set and every
 link is marked down. A crossing-zero in that cycle is ignored and counted. The
+other fast commands in that cycle are ignored as while the slot waits, so an
+accept takes no event number, a resync commits nothing and a test pulse
+triggers nothing. The
 next crossing-zero starts the slot again as after reset, as crossing 0, and the
 links align on it. The slot index is not reloaded, so the first slot after the
 restart has the index that slot k + 7 would have had. A restart request while
