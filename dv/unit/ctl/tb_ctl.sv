@@ -580,6 +580,7 @@ module tb_ctl
     test_unmapped_and_read_only();
     test_register_targets();
     test_reset_during_access();
+    test_one_cycle_reset();
     test_slot_start();
     test_fast_command_decode();
     test_crossing_zero_off_phase();

@@ -268,6 +268,177 @@ task automatic test_reset_during_access();
   expect_register(SCRATCH, 32'h42);
 endtask
 
+// rst high for one cycle, the schedules kept
+task automatic reset_pulse();
+  rst = 1'b1;
+  step();
+  rst = 1'b0;
+endtask
+
+// access with rst high for one cycle, offset cycles after its setup phase
+task automatic access_across_reset(input bit write, input int address, input logic [31:0] data,
+                                   input int unsigned offset, output logic [31:0] read_data,
+                                   output logic error, output int unsigned answered);
+  int unsigned setup = cycle;
+  fork
+    begin
+      wait_until(setup + offset);
+      reset_pulse();
+    end
+  join_none
+  apb_access(write, address, data, 4'hF, read_data, error);
+  answered = last_done - setup;
+  wait fork;
+endtask
+
+// no strobe, commit or slot left over from before a one-cycle reset
+task automatic expect_idle_after_reset(input int unsigned cycles, input cfg_t reset_cfg,
+                                       input string where);
+  repeat (cycles) begin
+    @(negedge clk);
+    check(slot.running === 1'b0 && slot.tag.valid === 1'b0 && slot.commit === 1'b0 &&
+              slot.crossing_zero === 1'b0 && slot.resync === 1'b0 && slot.accept === 1'b0 &&
+              slot.test_pulse === 1'b0, $sformatf("%s: slot or commit active after the reset", where));
+    check(cfg.bank[0] === reset_cfg && cfg.bank[1] === reset_cfg, $sformatf(
+          "%s: bank not at its reset value", where));
+    check(irq === 1'b0 && pready === 1'b0, $sformatf("%s: irq or pready after the reset", where));
+    step();
+  end
+endtask
+
+task automatic test_one_cycle_reset();
+  cfg_t reset_cfg;
+  logic [31:0] data;
+  logic error;
+  int unsigned answered;
+  int unsigned writes;
+  int unsigned k;
+  int unsigned at;
+  tag_t tag;
+  logic running;
+  logic [PHASE_W-1:0] phase;
+  logic commit;
+  test_name = "one-cycle reset";
+  shadow_reset_values();
+  reset_cfg = cfg_of(shadow_value);
+
+  // local accesses with the reset in the setup or the access phase
+  for (int unsigned offset = 0; offset < 2; offset++) begin
+    reset_dut();
+    write_register(SCRATCH, 32'h5A5A_0001 + offset);
+    access_across_reset(1'b0, SCRATCH, '0, offset, data, error, answered);
+    check(error === 1'b0 && data === 32'h0, $sformatf(
+          "read with a reset %0d cycles after setup: %h, error %b", offset, data, error));
+    check(answered == offset + 2, $sformatf(
+          "read with a reset %0d cycles after setup answered after %0d cycles", offset, answered));
+  end
+  access_across_reset(1'b1, SCRATCH, 32'h0BAD_F00D, 1, data, error, answered);
+  check(error === 1'b0 && answered == 3, "write with a reset in its access phase");
+  expect_register(SCRATCH, 32'h0BAD_F00D);
+
+  // monitoring accesses with the reset in the cycle the target answers
+  reset_dut();
+  mon_wait_states = 2;
+  writes = mon_writes;
+  access_across_reset(1'b1, 'h1230, 32'h1357_9BDF, 3, data, error, answered);
+  step();
+  check(error === 1'b0 && mon_writes == writes + 1 && mon_last_address == 16'h1230 &&
+            mon_last_data == 32'h1357_9BDF, $sformatf(
+        "mon write across a reset: %0d writes, error %b", mon_writes - writes, error));
+  access_across_reset(1'b0, 'h1234, '0, 3, data, error, answered);
+  check(error === 1'b0 && data === mon_data_of(16'h1234), $sformatf(
+        "mon read across a reset: %h, error %b", data, error));
+  mon_wait_states = 0;
+
+  // pending commit request and shadow writes
+  reset_and_start();
+  write_register(QUIET_BOUND, 32'h0AA);
+  write_register(IRQ_ENABLE, 32'hFF);
+  write_register(CTRL, 32'h1);
+  k = current_slot() + 2;
+  command(t(k), RESYNC);
+  reset_pulse();
+  expect_idle_after_reset(t(k) + 4 - cycle, reset_cfg, "pending commit");
+  expect_register(CTRL, 32'h0);
+  expect_register(STATUS, 32'h4);
+  expect_register(QUIET_BOUND, 32'h8);
+  expect_register(IRQ_ENABLE, 32'h0);
+  expect_register(COMMIT_COUNT, 0);
+  write_register(QUIET_BOUND, 32'h0BB);
+  expect_register(QUIET_BOUND, 32'h0BB);
+  expect_register(REFUSED_COUNT, 0);
+
+  // commit in flight, reset in the decision cycle and in the copy cycle
+  for (int unsigned offset = 1; offset <= 2; offset++) begin
+    random_state = 32'h0D15_EA5E + offset;
+    reset_and_start();
+    write_random_shadow();
+    write_register(CTRL, 32'h1);
+    k = current_slot() + 2;
+    command(t(k), RESYNC);
+    wait_until(t(k) + offset);
+    reset_pulse();
+    expect_idle_after_reset(12, reset_cfg, $sformatf("commit reset at t(k) + %0d", offset));
+    expect_register(CTRL, 32'h0);
+    expect_register(STATUS, 32'h4);
+    expect_register(COMMIT_COUNT, 0);
+    expect_register(DEFER_COUNT, 0);
+    expect_register(IRQ_STATUS, 32'h0);
+    foreach (shadow_addresses[i]) begin
+      expect_register(shadow_addresses[i], reset_value(shadow_addresses[i]));
+    end
+  end
+
+  // fast commands sampled in or just before the reset cycle, then a
+  // crossing-zero in the first cycle after it
+  for (int unsigned offset = 0; offset < 2; offset++) begin
+    reset_and_start();
+    k = current_slot() + 2;
+    command(t(k), CZ | RESYNC | ACCEPT | TEST_PULSE);
+    at = t(k) + offset;
+    command(at + 1, CZ);
+    wait_until(at);
+    reset_pulse();
+    sample_at(at + 1, tag, running, phase, commit);
+    check(!running && !tag.valid, $sformatf(
+          "command %0d cycles before the reset acted after it", offset));
+    sample_at(at + 2, tag, running, phase, commit);
+    check(running && phase == 0 && tag.valid && tag.bcid == 0 && tag.slot == 0 && tag.epoch == 0,
+          $sformatf("crossing-zero after a one-cycle reset: running %b phase %0d crossing %0d slot %0d",
+                    running, phase, tag.bcid, tag.slot));
+    expect_register(CZ_IGNORED_COUNT, 0);
+  end
+
+  // restart in flight
+  reset_and_start();
+  write_register(CTRL, 32'h2);
+  k = current_slot() + 2;
+  wait_until(t(k) + 4);
+  reset_pulse();
+  expect_register(STATUS, 32'h4);
+  t0 = cycle + 1;
+  command(t0, CZ);
+  sample_at(t0 + 1, tag, running, phase, commit);
+  check(running && tag.valid && tag.bcid == 0 && tag.slot == 0, "slot after a reset while draining");
+  expect_register(STATUS, 32'h1);
+
+  // interrupt raised before the reset
+  reset_dut();
+  write_register(IRQ_ENABLE, 32'hFF);
+  at = cycle + 2;
+  event_at[at] = 8'h10;
+  wait_until(at + 2);
+  @(negedge clk);
+  check(irq === 1'b1, "no irq before the reset");
+  step();
+  reset_pulse();
+  @(negedge clk);
+  check(irq === 1'b0, "irq in the first cycle after a one-cycle reset");
+  step();
+  expect_register(IRQ_STATUS, 32'h0);
+  expect_register(IRQ_ENABLE, 32'h0);
+endtask
+
 task automatic test_slot_start();
   tag_t tag;
   logic running;
