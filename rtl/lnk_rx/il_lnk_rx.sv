@@ -178,9 +178,17 @@ module il_lnk_rx
   assign release_load  = slot.running && slot.phase == RELEASE_PHASE;
   assign release_start = release_load && tag_last.valid;
 
+  // the tag is read only into column_tag, one cycle after its own load
   always_ff @(posedge clk) begin
     if (release_load) begin
       release_tag <= tag_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      release_buffer <= '0;
+    end else if (release_load) begin
       release_buffer <= buffer_last;
     end
   end

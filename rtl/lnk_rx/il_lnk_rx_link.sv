@@ -118,7 +118,10 @@ module il_lnk_rx_link
   assign header_load = link_valid && link_sof && !quiet;
 
   always_ff @(posedge clk) begin
-    if (header_load) begin
+    if (rst) begin
+      header_bcid <= '0;
+      header_crc  <= '0;
+    end else if (header_load) begin
       header_bcid <= link_data[HDR_BCID_LSB+:BCID_W];
       header_crc  <= link_data[HDR_CRC_LSB+:CRC_W];
     end
@@ -203,7 +206,10 @@ module il_lnk_rx_link
 
   // header check and running crc
   always_ff @(posedge clk) begin
-    if (header_accept) begin
+    if (rst) begin
+      header_mismatch <= 1'b0;
+      window_buffer   <= '0;
+    end else if (header_accept) begin
       header_mismatch <= header_bcid != bcid;
       window_buffer   <= write_buffer;
     end
