@@ -142,6 +142,7 @@ module tb_lnk_rx
   int injected_masked_or_down;
   int wraps_seen;
   int resets_done;
+  bit short_reset_phases[SLOT_CYCLES];
   int restarts_done;
   int frames_after_reset;
   bit started_after_reset[int];
@@ -643,6 +644,9 @@ module tb_lnk_rx
     if (reset_now && !reset_last) begin
       resets_done++;
     end
+    if (reset_now && !reset_last && reset_left == 0 && view_running) begin
+      short_reset_phases[view_phase] = 1'b1;
+    end
 
     slot.running <= view_running;
     slot.phase <= view_phase;
@@ -1054,6 +1058,20 @@ module tb_lnk_rx
     end
     quiet();
 
+    $display("one-cycle reset at every phase of a slot");
+    set_skews(1);
+    /* verilator unroll_disable */
+    for (int offset = 0; offset < SLOT_CYCLES; offset++) begin
+      wait_slots(1);
+      wait_cycles(offset);
+      reset_and_start(1);
+      wait_slots(4);
+      /* verilator unroll_disable */
+      for (int link = 0; link < LINKS; link++) begin
+        expect_aligned(link, link % SKEWS, "after a one-cycle reset");
+      end
+    end
+
     $display("restart, drain and stop");
     restart_request = 1'b1;
     wait_slots(2);
@@ -1107,6 +1125,8 @@ module tb_lnk_rx
     $display("injected links %0d (%0d on down or masked links), wraps %0d", injected_seen,
              injected_masked_or_down, wraps_seen);
     $display("frames taken in the first cycle after reset %0d", frames_after_reset);
+    $display("one-cycle resets at %0d of %0d slot phases",
+             short_reset_phases.sum() with (int'(item)), SLOT_CYCLES);
     $display("masked receivers held still for %0d link cycles, %0d of them with a nonzero word",
              still_cycles, still_offers);
     /* verilator unroll_disable */
@@ -1133,6 +1153,12 @@ module tb_lnk_rx
     end
     if (frames_after_reset == 0) begin
       report("no frame taken in the first cycle after reset");
+    end
+    /* verilator unroll_disable */
+    for (int slot_phase = 0; slot_phase < SLOT_CYCLES; slot_phase++) begin
+      if (!short_reset_phases[slot_phase]) begin
+        report($sformatf("no one-cycle reset at slot phase %0d", slot_phase));
+      end
     end
     if (wraps_seen == 0) begin
       report("no crossing-counter wrap checked");
