@@ -131,13 +131,46 @@ aligned link.
 Reset
 -----
 
-Reset takes every link down and clears the input word, the CRC, the nonzero
-flags, the stored verdicts (to down), the header phases, the released status
-and skew, the read sequence and the column stream. Tower data and the header
-registers are not reset and are always written before they are read. The
+Reset takes every link down and clears the input word, the header registers,
+the CRC, the nonzero flags, the stored verdicts (to down), the header phases,
+the released status and skew, the read sequence and the column stream. The
 input word, the CRC, the flags, the verdicts and the header phases are reset
 because their enables compare against the stored value, which must therefore
 never be unknown.
+
+The registers below are read only behind a flag and are always written before
+that flag is set, but they feed comparators and the load enables of kept
+state. Synthesis can fold the flag into that logic, and a start-up X held
+behind a clear flag could then reach the state or the column stream in a
+simulation of the netlist from X. They are therefore reset as well, which does
+not change when they load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Read behind
+     - Reaches
+   * - ``header_bcid``
+     - an accepted header
+     - the crossing number compare
+   * - ``header_crc``, ``header_mismatch``
+     - the last payload word
+     - the CRC compare, the alignment state and the stored verdict
+   * - ``window_buffer``
+     - an accepted payload word or the last one
+     - the buffer decode in the load enables of the tower data, the nonzero
+       flags and the stored verdicts
+   * - ``release_buffer`` (``il_lnk_rx``)
+     - the read sequence
+     - the buffer decode of the read port of every receiver, and from it the
+       load enables of the column stream
+
+The tower data and the release tag are not reset. A tower is read behind its
+own nonzero flag by AND and OR terms only, with no adder or comparator before
+the column stream register, and the flags are reset, so a word held from
+before a reset is never read. The release tag loads at every release and is
+read one cycle later, only into the tag of the column stream.
 
 Checkers
 --------
@@ -182,8 +215,10 @@ skews 0 and 8 side by side with frames from the first cycle after reset, every
 skew, CRC errors, crossing-number bit errors, frames one word early and nine
 words late, a link dropped in mid-frame and back with another skew, failed
 alignment frames, odd orbit lengths, link masks changed at commits, pattern
-injection, reset in mid-traffic, restart with drain and stop, and the
-crossing-counter wrap at skew 0. Random traffic follows on a fixed seed.
+injection, reset in mid-traffic, one-cycle resets in each of the nine phases
+of a slot with links at every skew, restart with drain and stop, and the
+crossing-counter wrap at skew 0. Random traffic follows on a fixed seed. The
+test fails if a phase of a running slot had no one-cycle reset.
 
 Throughout the run, the receiver of a link that is masked in both banks and is
 down must keep its input word, header registers, nonzero flags, tower data and
