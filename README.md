@@ -240,10 +240,14 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   which reset eight more register groups and added a reload of the il_ro_buf
   window checks in the first cycle after reset. These changes and the third
   power attempt have not been through `make synth` or `make gate`. il_lnk_rx
-  and il_ctl have not been read for the pattern, and il_lnk_rx has
-  `select_held`, `release_tag`, `release_buffer` and the new header registers
-  without a reset. A `SPY_DATA` read of a word not yet recorded returns the
-  start value of the spy register file, which the specification leaves
+  was read in full later, and its header registers, header crossing check,
+  window buffer index and read buffer index are now reset as well. With them
+  `make synth BLOCK=il_lnk_rx` gives 92,233 cells, 1,273 clock gates, 34,754
+  of 35,161 flip-flops behind a gate and a worst slack of +308.2 ps, and they
+  have not been through `make gate`. Its tower data and release tag stay
+  without a reset, for the reasons in `syn/README.rst`. il_ctl has not been
+  read for the pattern. A `SPY_DATA` read of a word not yet recorded returns
+  the start value of the spy register file, which the specification leaves
   undefined.
 - The readout ordering proof (`ro_order`) is bounded. With every input free
   (`bmc`, 17 cycles; `small`, 18 cycles with a one-event derandomizer) it ends
