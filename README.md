@@ -245,8 +245,8 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   `make synth BLOCK=il_lnk_rx` gives 92,233 cells, 1,273 clock gates, 34,754
   of 35,161 flip-flops behind a gate and a worst slack of +308.2 ps, and they
   have not been through `make gate`. Its tower data and release tag stay
-  without a reset, for the reasons in `syn/README.rst`. il_ctl has not been
-  read for the pattern. A `SPY_DATA` read of a word not yet recorded returns
+  without a reset, for the reasons in `syn/README.rst`. Every register of
+  il_ctl has a reset. A `SPY_DATA` read of a word not yet recorded returns
   the start value of the spy register file, which the specification leaves
   undefined.
 - The readout ordering proof (`ro_order`) is bounded. With every input free
