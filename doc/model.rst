@@ -64,12 +64,14 @@ records.
        registers), the crossing library (``Library``, ``LibrarySlot``) and
        ``ReadoutModel``, the chip model with the readout
    * - ``gen_readout.py``
-     - the readout tests, registered in the test table of ``gen.py``
+     - the readout tests and ``restart_stop``, registered in the test table of
+       ``gen.py``
    * - ``gen_soak.py``
      - the soak tests, registered in the test table of ``gen.py``
    * - ``gen_sparse.py``
-     - ``readout_stale`` and ``sparse``, registered in the test table of
-       ``gen.py``
+     - ``readout_stale``, ``sparse``, and ``readout_reset_stale`` and
+       ``readout_reset_stale_random`` with their runs between resets
+       (``ResetRuns``), registered in the test table of ``gen.py``
    * - ``gen_power.py``
      - ``power_low`` and ``power_full`` of ``make power``, registered in the
        test table of ``gen.py``
@@ -114,8 +116,11 @@ Slot timing follows the port: the first crossing-zero starts the slot, the
 crossing counter wraps at 4096 and reloads only on a crossing-zero at phase 0,
 and crossing-zeros off phase 0 or while draining are ignored and counted.
 ``CTRL.RESTART`` drains six slots and stops the slot, and the next crossing-zero
-starts it again with every link down. The slot index counts every slot, drain
-slots included, from the first start after reset.
+starts it again with every link down. In the cycle the slot stops, a
+crossing-zero is ignored and counted and the other fast commands are ignored,
+so an accept there takes no event number, a resync commits nothing and a test
+pulse neither injects nor triggers the spy buffer. The slot index counts every
+slot, drain slots included, from the first start after reset.
 
 The APB model completes every control and shadow access in the cycle after its
 setup phase, with the bus free again in the next cycle. A write takes effect
@@ -236,7 +241,9 @@ Readout
 of the accept's slot, whose bank gives L and W. The readout keeps the slot
 records since the last reset by slot index, so a window slot is in error when
 s − x is outside 4 to ``PIPE_DEPTH`` − 32 or its record is missing (before the
-start) or carries no crossing (draining). Each accept takes the next event
+start) or carries no crossing (draining). A restart keeps the records, so a
+window read after the next crossing-zero reads the crossings from before the
+restart as usual. Each accept takes the next event
 number, counted from 0 after every reset. An accept whose window is in error fits
 when one more crossing fits, and when it is dropped it is counted only as a
 drop. Once the link receivers have run,
@@ -253,6 +260,16 @@ slot until the stream is released, which the ``throttle_at`` lines state. Every
 other accept is taken as not dropped. A reset before that block ends the stream
 after the beat count, so the events sent by then are written as ``event`` lines
 and the one in progress as a ``partial`` line.
+
+With the stream free, the events still in flight at a reset depend on how
+fast the chip sends them. An event is written as sent whole when a sink that
+takes one beat in two cycles (three with ``random`` ready), from 64 cycles
+after its accept, would have taken it before the reset. The other events held
+at the reset get a ``reset_open`` line: each may be sent whole, cut by the
+reset or not at all, as long as the events sent before the reset are the
+first ones of the list. The testbench counts them apart. With a hold
+schedule, an event is open at a reset when no drained block comes between its
+accept and the reset, and the reset empties both occupancy bounds.
 
 A ``Ready`` with a schedule holds ``m_axis_tready`` low over given blocks and
 names drained blocks, by which the stream must have sent every event accepted
@@ -272,7 +289,9 @@ kept windows are read one a cycle in accept order, in cycles without a
 pipeline write and from t(s) + 3 on, and a window slot is lost when its last
 row is read after the last write of the next crossing on its row.
 The rest of the sequence depends only on the first cycle in which the next row
-could be read, which is the copy state. Before each event, states earlier than
+could be read, which is the copy state. A reset clears the sequence, so it is
+followed run by run, each run with the writes made between its reset and the
+next. Before each event, states earlier than
 its own first cycle are merged, because no later accept can read sooner. For
 every state the event may meet, the model writes the state it leads to when
 sent and when dropped and the records it loses. The testbench follows the
@@ -361,19 +380,25 @@ Where the specification leaves a choice, the model takes the reading below.
    * - W field of an event header with ``READOUT.WINDOW`` 0
      - 1, the window that was read
    * - accept with the crossing-zero that starts the slot
-     - acts, and its window lies before the start
-   * - window of crossings from before a restart, read after the next
-       crossing-zero
-     - not pinned down (whether the window lies before the start), the
-       generator stops
+     - acts, and its window lies before the start, which after a restart
+       holds the crossings from before it
+   * - commit request still pending when the slot stops
+     - not pinned down (committed while the slot waits, or kept until a
+       resync after the next start), see below
 
 The generator avoids the cases that the specification does not settle at all:
-a commit still pending when the slot stops, fast commands other than an accept
+a commit deferred when the slot stops, fast commands other than an accept
 with the crossing-zero that starts the slot, a read of ``BCID`` while the slot
 is not running, and a read of ``SLOT_INDEX`` while the slot waits after a
-restart. It also stops on a resync, accept or test pulse in the cycle the
-slot stops, where the Restart section of the specification gives only the
-effect of a crossing-zero.
+restart.
+
+A commit request still pending when the slot stops is taken only with a
+shadow equal to the bank in use, so that committing it while the slot waits
+changes no setting and no epoch. Until the next reset, ``CTRL`` and
+``COMMIT_COUNT`` are then not pinned down, ``STATUS`` is checked without its
+commit-pending bit, ``IRQ_STATUS.COMMIT_DONE`` may be set in any cycle after
+the stop, and a resync, a commit request or a shadow write stops the
+generator.
 
 A write of ``CTRL.RESTART`` that completes in a phase-0 cycle of a running
 slot drains from that slot on, and one that completes in the cycle of the
@@ -443,6 +468,12 @@ Top-level tests
        crossing-zero) and at phase 8, a crossing-zero in the cycle the slot
        stops, a restart completing with the crossing-zero that starts the
        slot, blocking accesses while the slot is stopped
+   * - ``restart_stop``
+     - an accept, a test pulse, a crossing-zero with both, a resync that a
+       commit made in the drain would defer, and after a reset all four bits
+       with a commit requested, each sampled in the cycle the slot stops,
+       with injection on test pulses and the spy buffer armed for one, then
+       a crossing-zero and traffic with accepts and test pulses
    * - ``monitor_links``, ``monitor_hot``, ``monitor_selfcheck``,
        ``monitor_spy``, ``monitor_inject``, ``monitor_reset``, and the meets
        ``monitor_meet``, ``monitor_meet_spy``, ``monitor_meet_inject``,
@@ -457,15 +488,17 @@ Top-level tests
    * - ``readout``, ``readout_full_occupancy``, ``readout_orbit``,
        ``readout_links``, ``readout_resync``, ``readout_reset``,
        ``readout_reset_access``, ``readout_throttle``, ``readout_midrun``,
-       ``readout_lost``, ``readout_lost_mix``, ``readout_inject``
+       ``readout_lost``, ``readout_lost_mix``, ``readout_lost_restart``,
+       ``readout_lost_reset``, ``readout_restart``, ``readout_inject``
      - the readout, listed with the testbench tests
    * - ``soak``, ``soak_short``
      - a working day of traffic shifts, retunes, link faults, accepts,
        monitoring and a restart, listed with the testbench tests
-   * - ``readout_stale``, ``sparse``
+   * - ``readout_stale``, ``readout_reset_stale``,
+       ``readout_reset_stale_random``, ``sparse``
      - dense crossings followed by sparse and empty ones, in the readout one
-       pipeline depth later and on the trigger path, listed with the
-       testbench tests
+       pipeline depth later, across resets in mid-traffic and on the trigger
+       path, listed with the testbench tests
 
 Every test ends with ``CTRL.RESTART`` and six drain slots, so that the slot has
 stopped before the final idle cycles and every crossing has its slot block.

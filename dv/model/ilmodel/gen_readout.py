@@ -909,3 +909,197 @@ def readout_lost_reset():
                       "after slot 569, then from the first cycle after it a crossing-zero, READOUT "
                       "committed again and accepts in slots 490 to 529")
     return case
+
+
+def stop_block(case, fc, comment):
+    """Six drain slots after a restart request and the block of the stop, sampled with fc."""
+    for number in range(1, 7):
+        case.idle_slot(comment=f"drain {number}")
+    return case.idle_slot(fc=fc, comment=f"stop, {comment}")
+
+
+@test
+def restart_stop():
+    from . import gen
+    from . import monitor as mon
+    from .gen_monitor import TEST_PULSE, spy_control
+
+    full = geo.CURRENT is geo.FULL
+    case = ReadoutCase("restart_stop", 125, Ready("always", 0, 0))
+    rng = case.rng
+    settings = gen.menu_settings(rng)
+    latency, window = (8, 2) if full else (4, 1)
+    settings[regs.READOUT] = readout_value(latency, window)
+    select = 0x5555_5555 & ((1 << min(geo.LINKS, 32)) - 1)
+    accepts = []
+
+    def inject_setup():
+        words = geo.pack_links(traffic.noise(rng, traffic.empty(), 0.3, top=6))
+        for word in range(8):
+            for link in range(geo.LINKS):
+                case.stim.write(mon.pattern(word, link), int(words[link, word]))
+        case.stim.write(mon.inject_select(0), select)
+        case.stim.write(mon.INJECT_CTRL, mon.INJECT_ENABLE)
+
+    def run(count, fc_at, restart=True):
+        """A crossing-zero and count crossings, the last with a restart request."""
+        case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+        for number in range(count):
+            fc = (1 if number == 0 else 0) | fc_at.get(number, 0)
+            slot = traffic_slot(case, rng, fc=fc, comment="crossing-zero" if number == 0 else "")
+            if fc & ACCEPT:
+                accepts.append(window)
+        if restart:
+            case.apb_write(slot, 2, regs.CTRL, regs.CTRL_RESTART, err=0)
+        return slot
+
+    def waiting(reads):
+        case.idle_slot(comment="waiting")
+        case.stim.idle(6)
+        for address in reads:
+            case.stim.read(address)
+
+    def spy_readback():
+        for address in (mon.SPY_CTRL, mon.SPY_STATUS):
+            case.stim.read(address)
+        for index in range(mon.SPY_WORDS):
+            case.stim.read(mon.SPY_DATA + 4 * index)
+
+    case.start(settings)
+    inject_setup()
+
+    # an accept in the stop cycle takes no event number
+    run(12, {3: ACCEPT, 8: ACCEPT})
+    slot = stop_block(case, ACCEPT, "accept")
+    case.apb_read(slot, 2, regs.STATUS, regs.STATUS_WAITING, 0)
+    case.apb_read(slot, 6, RO_ACCEPT_COUNT, 2, 0)
+    waiting((RO_ACCEPT_COUNT, RO_WINDOW_ERROR_COUNT, regs.CZ_IGNORED_COUNT))
+
+    # a test pulse in the stop cycle injects nothing and does not trigger the armed spy
+    case.stim.write(mon.SPY_CTRL, spy_control(1, 0))
+    run(14, {0: ACCEPT, 4: ACCEPT, 9: ACCEPT})
+    slot = stop_block(case, TEST_PULSE, "test pulse")
+    case.apb_read(slot, 2, regs.STATUS, regs.STATUS_WAITING, 0)
+    waiting((mon.SPY_STATUS, mon.SPY_CTRL, RO_ACCEPT_COUNT))
+    run(30, {0: ACCEPT, 3: ACCEPT | TEST_PULSE, 6: ACCEPT, 12: TEST_PULSE, 20: ACCEPT})
+    stop_block(case, 0, "plain")
+    waiting((RO_ACCEPT_COUNT,))
+    spy_readback()
+
+    # a crossing-zero, an accept and a test pulse in the stop cycle
+    case.stim.write(mon.SPY_CTRL, spy_control(1, 1, 3))
+    run(16, {5: ACCEPT, 10: ACCEPT})
+    slot = stop_block(case, 1 | ACCEPT | TEST_PULSE, "crossing-zero, accept and test pulse")
+    case.apb_read(slot, 2, regs.STATUS, regs.STATUS_WAITING, 0)
+    case.apb_read(slot, 6, regs.CZ_IGNORED_COUNT, 1, 0)
+    waiting((mon.SPY_STATUS, RO_ACCEPT_COUNT, regs.CZ_IGNORED_COUNT))
+    run(30, {0: ACCEPT, 1: TEST_PULSE, 5: ACCEPT, 9: ACCEPT | TEST_PULSE, 25: ACCEPT})
+    stop_block(case, 0, "plain")
+    waiting((RO_ACCEPT_COUNT,))
+    spy_readback()
+
+    # a resync in the stop cycle would be deferred after a commit made in the drain: it
+    # neither counts nor defers, and the epoch holds
+    slot = run(14, {2: ACCEPT, 9: ACCEPT})
+    slot = case.idle_slot(comment="drain 1, READOUT written and a commit requested")
+    case.commit_window(slot, latency, 1)
+    case.idle_slot(fc=2, comment="drain 2, resync commits")
+    slot = case.idle_slot(comment="drain 3, commit requested")
+    case.apb_write(slot, 4, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
+    for number in range(4, 7):
+        case.idle_slot(comment=f"drain {number}")
+    slot = case.idle_slot(fc=2, comment="stop, resync with a commit pending")
+    case.apb_read(slot, 4, regs.STATUS)
+    waiting((regs.STATUS, regs.DEFER_COUNT, regs.CZ_IGNORED_COUNT))
+    accepts_before = len(accepts)
+    run(20, {0: ACCEPT, 4: ACCEPT, 11: ACCEPT})
+    accepts[accepts_before:] = [1] * (len(accepts) - accepts_before)
+    slot = stop_block(case, 0, "plain")
+    waiting((regs.STATUS, regs.DEFER_COUNT))
+    case.stim.idle(case.drain_cycles(accepts[-6:], "always"))
+
+    # after a reset, every fast command in the stop cycle with a commit requested in the
+    # drain, which the resync would make at once
+    case.stim.reset(8)
+    case.configure(settings)
+    inject_setup()
+    case.stim.write(mon.SPY_CTRL, spy_control(1, 0))
+    run(12, {4: ACCEPT, 9: ACCEPT})
+    slot = case.idle_slot(comment="drain 1, commit requested")
+    case.apb_write(slot, 4, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
+    for number in range(2, 7):
+        case.idle_slot(comment=f"drain {number}")
+    slot = case.idle_slot(fc=0xF, comment="stop, every fast command")
+    case.apb_read(slot, 4, regs.STATUS)
+    waiting((regs.STATUS, regs.DEFER_COUNT, regs.CZ_IGNORED_COUNT, RO_ACCEPT_COUNT,
+             mon.SPY_STATUS))
+    slot = run(30, {0: ACCEPT, 2: TEST_PULSE, 5: ACCEPT, 9: ACCEPT | TEST_PULSE, 24: ACCEPT},
+               restart=False)
+    case.apb_read(slot, 2, regs.STATUS)
+    case.notes.append("restarts with an accept, a test pulse, a crossing-zero with both, a "
+                      "resync that a commit in the drain would defer, and after a reset every "
+                      "fast command with a commit requested, each sampled in the stop cycle, "
+                      "then a crossing-zero and traffic with accepts and test pulses, injection "
+                      "on test pulses and the spy armed for one")
+    slot = traffic_slot(case, rng, comment="last crossing, restart")
+    case.apb_write(slot, 2, regs.CTRL, regs.CTRL_RESTART, err=0)
+    stop_block(case, 0, "plain")
+    case.stim.idle(case.drain_cycles(accepts, "always"))
+    for address in READ_BACK + (regs.STATUS, regs.DEFER_COUNT, regs.CZ_IGNORED_COUNT):
+        case.stim.read(address)
+    spy_readback()
+    case.stim.end(24)
+    return case
+
+
+@test
+def readout_restart():
+    from . import gen
+
+    case = ReadoutCase("readout_restart", 126, Ready("always", 0, 0))
+    rng = case.rng
+    settings = gen.menu_settings(rng)
+    settings[regs.READOUT] = readout_value(40, 3)
+    case.start(settings)
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    plan = Plan(case, rng)
+
+    # slots 0 to 69 carry crossings, 70 to 75 drain and the next crossing-zero starts slot 76
+    restart, start = 69, 76
+    plan.crossing(fc=1, comment="crossing-zero")
+    plan.run_to(restart, accept_every=7, first=44)
+    slot = plan.crossing(comment="restart")
+    case.apb_write(slot, 2, regs.CTRL, regs.CTRL_RESTART, err=0)
+    for number in range(1, 7):
+        case.idle_slot(comment=f"drain {number}")
+    case.idle_slot(comment="stop")
+    waiting_blocks(case, 2)
+    plan.count = start
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+
+    # windows by accept slot: L 40 W 3 up to slot 113, L 47 W 1 from 114, L 57 W 2 from 125
+    phases = [
+        ((40, 3), [76, 80, 84, 88, 92, 96, 100, 104, 107, 111], None),
+        ((47, 1), [116, 119, 122], (47, 1)),
+        ((57, 2), [126, 129, 132, 135, 140, 144], (57, 2)),
+    ]
+    for (latency, window), slots, change in phases:
+        if change:
+            plan.commit(*change)
+        for count in slots:
+            plan.run_to(count)
+            fc = ACCEPT | (1 if count == start else 0)
+            x = count - latency
+            reach = [x + offset for offset in range(window)]
+            where = ("before the restart" if max(reach) <= restart
+                     else "into the drain" if min(reach) <= start - 1
+                     else "after the restart")
+            plan.crossing(fc=fc, comment=f"accept L {latency} W {window}, slots {reach[0]} to "
+                          f"{reach[-1]}, {where}")
+    plan.run_to(150)
+    case.notes.append(f"a restart requested in slot {restart} and a crossing-zero in slot {start}, "
+                      "accepts from that crossing-zero on with windows before the restart, "
+                      "across its last crossing and into the six drain slots, at L 40 W 3, "
+                      "L 47 W 1 and L 57 W 2")
+    case.close(gen.moderate(rng), accepts=plan.accepts)
+    return case

@@ -81,6 +81,7 @@ class Event:
     flag_open: bool = False
     copy: list = field(default_factory=list)
     open: bool = False
+    segment: int = None
 
 
 @dataclass
@@ -181,12 +182,9 @@ class Readout:
                     or not record.crossing:
                 error = True
             rows.append(record)
-        if not error and any(record.segment != slot.segment for record in rows):
-            raise StimulusError(f"cycle {cycle}: a window of crossings from before a restart, "
-                                "read after the next crossing-zero, is not pinned down")
 
         event = Event(self.next_number, self.reset_number, cycle, slot.count, latency, window,
-                      error, slots=[] if error else rows)
+                      error, slots=[] if error else rows, segment=slot.segment)
         self.next_number = (self.next_number + 1) & NUMBER_MASK
         self.events.append(event)
         size = 1 if error else window
@@ -532,6 +530,9 @@ class Readout:
         dropped = sum(event.dropped for event in self.events)
         text = (f"readout: {len(self.events)} accepts, {len(sent)} events, {records} records, "
                 f"{errors} window errors, {dropped} dropped")
+        earlier = sum(record.segment != event.segment for event in sent for record in event.slots)
+        if earlier:
+            text += f", {earlier} records of crossings from before a restart"
         if self.schedule is not None:
             pinned = sum(self.pinned(start + phase) is not None
                          for start in self.timeline.block_start for phase in range(geo.PHASES))

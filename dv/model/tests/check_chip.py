@@ -136,6 +136,50 @@ def check_restart_at_phase_zero_and_stop():
     assert [crossing.slot_index for crossing in model.crossings] == [0, 1, 8, 9, 10]
     assert case.stim.items[-2].data == 1
 
+def check_stop_cycle_commands():
+    # a resync with a commit pending, a test pulse and a crossing-zero in the stop cycle: the
+    # crossing-zero is counted, the epoch does not flip and the commit state is left open
+    case = little_case(1)
+    raw = traffic.empty()
+    case.slot(raw, fc=1)
+    slot = case.slot(raw)
+    case.apb_write(slot, 2, regs.CTRL, regs.CTRL_RESTART, err=0)
+    slot = case.idle_slot()
+    case.apb_write(slot, 2, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
+    for _ in range(5):
+        case.idle_slot()
+    slot = case.idle_slot(fc=0xF)
+    case.apb_read(slot, 4, regs.STATUS)
+    case.slot(raw, fc=1)
+    case.slot(raw)
+    case.finish(raw, reads=(regs.CZ_IGNORED_COUNT, regs.DEFER_COUNT))
+    model = case.run()
+    assert [crossing.epoch for crossing in model.crossings] == [0] * 5
+    status = slot.apb[0].data
+    assert (status.data, status.mask) == (regs.STATUS_WAITING,
+                                          ~regs.STATUS_COMMIT_PENDING & 0xFFFF_FFFF)
+    assert [access.data for access in case.stim.items[-3:-1]] == [1, 0]
+
+    # a resync in a later slot is refused, because the commit state is open
+    case = little_case(1)
+    case.slot(raw, fc=1)
+    slot = case.slot(raw)
+    case.apb_write(slot, 2, regs.CTRL, regs.CTRL_RESTART, err=0)
+    slot = case.idle_slot()
+    case.apb_write(slot, 2, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
+    for _ in range(6):
+        case.idle_slot()
+    case.slot(raw, fc=1)
+    case.slot(raw, fc=2)
+    case.finish(raw)
+    try:
+        case.run()
+    except StimulusError:
+        pass
+    else:
+        raise AssertionError("a resync after a stop with a commit pending must be refused")
+
+
 def check_reset_drops_frames_in_flight():
     case = little_case(0)
     raw = traffic.empty()

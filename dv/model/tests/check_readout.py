@@ -56,6 +56,33 @@ def check_window_edges():
     assert outcome == {(4, 1): False, (4, 2): True, (5, 2): False, (30, 3): True}
 
 
+def check_window_before_restart():
+    # slots 0 to 9 carry crossings, 10 to 15 drain and slot 16 starts again; the accept with
+    # the crossing-zero and the ones after it read crossings of the first run, the accept in the
+    # stop cycle takes no event number, and a window into the drain slots is in error
+    raw = traffic.empty()
+    case = readout_case(8, 2)
+    case.slot(raw, fc=1)
+    for number in range(1, 10):
+        slot = case.slot(raw)
+    case.apb_write(slot, 2, regs.CTRL, regs.CTRL_RESTART, err=0)
+    for _ in range(6):
+        case.idle_slot()
+    case.idle_slot(fc=ACCEPT | 8 | 1)
+    case.idle_slot(fc=ACCEPT)
+    case.slot(raw, fc=1 | ACCEPT)
+    for number in range(17, 30):
+        case.slot(raw, fc=ACCEPT if number in (19, 22, 25) else 0)
+    case.close(raw, accepts=[2] * 4)
+    events = sent(case)
+    assert [event.number for event in events] == [0, 1, 2, 3]
+    assert [event.slot for event in events] == [16, 19, 22, 25]
+    assert [event.error for event in events] == [False, True, True, False]
+    assert [record.count for record in events[0].slots] == [8, 9]
+    assert {record.segment for record in events[0].slots} == {0}
+    assert case.readout.counter[RO_ACCEPT_COUNT] == 4
+
+
 def check_drops_while_held():
     raw = traffic.empty()
     case = readout_case(6, 3, Ready("always", 95, 0))
