@@ -504,6 +504,23 @@ with the same name.
      - every frame exact, no frame for the slot of a phase-0 restart or after
        the ignored crossing-zero, ``STATUS``, ``SLOT_INDEX``,
        ``CZ_IGNORED_COUNT`` and ``IRQ_STATUS`` as the model gives them
+   * - ``restart_stop``
+     - five restarts with fast commands sampled in the cycle the slot stops:
+       an accept, a test pulse, a crossing-zero with an accept and a test
+       pulse, a resync with a commit requested that a commit made in the
+       drain would defer, and after a reset all four bits with a commit
+       requested that the resync would make at once. Half of the links are
+       injected on test pulses and the spy buffer is armed for a test pulse
+       before three of the stops. Each stop is followed by a crossing-zero
+       and traffic with accepts and test pulses, at L 8 and W 2 (W 1 after
+       the commit in the drain)
+     - every frame, event and record equal to the model, so no event for an
+       accept in the stop cycle, no injected crossing and no epoch change
+       from it, and the spy capture started by the first test pulse after
+       the next start. ``RO_ACCEPT_COUNT``, ``CZ_IGNORED_COUNT``,
+       ``DEFER_COUNT``, ``SPY_CTRL``, ``SPY_STATUS`` and every ``SPY_DATA``
+       word as the model gives them. After a stop with a commit pending,
+       ``STATUS`` is compared without its commit-pending bit
    * - ``monitor_links``
      - CRC errors, crossing-number mismatches and both at once on two links
        per crossing, skews 0 to 8, a masked link, a link that drops in
@@ -663,6 +680,16 @@ with the same name.
        reset and events numbered from 0 after it. The 80 events before the
        reset are open at it, because no drained block lies between them and
        the reset
+   * - ``readout_restart``
+     - a restart requested in slot 69, a crossing-zero with an accept in
+       slot 76, then accepts at least three slots apart whose windows lie
+       before the restart, end at its last crossing, reach into its six drain
+       slots, straddle the next start or follow it, at L 40 and W 3, L 47
+       and W 1, and L 57 and W 2 (23 accepts, 28 records of crossings from
+       before the restart, 6 windows in error), ``always`` ready
+     - every event and record equal to the model: the crossings from before
+       the restart read with their own slot indices and crossing numbers,
+       and every window that reaches a drain slot in error
    * - ``readout_inject``
      - accepts of injected crossings, first with every link injected on
        every crossing, then half of the links on test pulses with a masked
@@ -874,6 +901,11 @@ name written with ``--geometry reduced``.
      - every read back as written, ``PLANE_CTRL`` with its unused plane bits
    * - ``restart_edges``
      - the full-build case at reduced size
+     - as in the full build
+   * - ``restart_stop``
+     - the full-build case at reduced size with L 4 and W 1, so a window
+       read within four slots of a restart's new start reaches a drain slot
+       and is in error
      - as in the full build
    * - ``monitor_meet``, ``monitor_meet_spy``, ``monitor_meet_inject``,
        ``monitor_meet_irq``, ``monitor_meet_irq_mon``,

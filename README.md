@@ -295,8 +295,10 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   (21, 3, 19 and 24 records lost). In `readout_lost_restart` the accepts go on
   through the six drain slots of a restart, which write no row, and the
   crossings after the next crossing-zero overwrite rows still being copied. It
-  makes no accept after that crossing-zero, because the model does not predict
-  a window of crossings from before a restart read after it. In
+  makes no accept after that crossing-zero. Windows of crossings from before a
+  restart read after the next crossing-zero are tested in `readout_restart`
+  only, in the full build with accepts at least three slots apart, so no
+  record of such a window is lost in any test. In
   `readout_lost_reset` a reset comes right after an accept in the burst, with
   copies pending in 207 of the 212 copy states the model allows, and a second
   burst follows it. The 80 events before that reset are open at it (sent
@@ -338,10 +340,16 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   of a read started there, and `RO_OCCUPANCY` and `RO_THROTTLE_COUNT` cannot
   be read in a slot block in the model. `throttle` before the reset is
   checked at phase 0 of each block, not in every cycle.
-- The model and its generators refuse a resync, accept or test pulse in the
-  cycle in which a drained slot stops, because the Restart section of the
-  specification gives the effect of a crossing-zero there only. No test makes
-  one, and `readout_lost_restart` accepts in the six drain slots only.
+- The specification does not say what becomes of a commit request still
+  pending when a drained slot stops (committed while the slot waits, or kept
+  until a resync after the next start). `restart_stop` samples a resync in the
+  stop cycle with such a request twice, with a shadow equal to the bank in
+  use, and checks that the resync neither commits (epoch) nor defers
+  (`DEFER_COUNT`). Until the next reset it does not compare `CTRL`,
+  `COMMIT_COUNT`, the commit-pending bit of `STATUS` or
+  `IRQ_STATUS.COMMIT_DONE`, and it makes no resync, commit request or shadow
+  write. The accept, test pulse and crossing-zero in the stop cycle are
+  checked exactly, in both builds.
 - The soak tests (`soak`, `soak_short`) assume that the readout stream with
   random ready keeps every event. Their generator checks only that the
   derandomizer would still hold every event with a sink taking one beat in three
