@@ -489,7 +489,8 @@ Top-level tests
        ``readout_links``, ``readout_resync``, ``readout_reset``,
        ``readout_reset_access``, ``readout_throttle``, ``readout_midrun``,
        ``readout_lost``, ``readout_lost_mix``, ``readout_lost_restart``,
-       ``readout_lost_reset``, ``readout_restart``, ``readout_inject``
+       ``readout_lost_restart_window``, ``readout_lost_reset``,
+       ``readout_restart``, ``readout_inject``
      - the readout, listed with the testbench tests
    * - ``soak``, ``soak_short``
      - a working day of traffic shifts, retunes, link faults, accepts,

@@ -672,6 +672,16 @@ with the same name.
      - as ``readout_lost``, with a drain slot overwriting no row and the
        crossings after the restart overwriting the rows of windows still to
        be copied
+   * - ``readout_lost_restart_window``
+     - accepts every 10 slots from slot 490 at L 480 and W 3, a restart
+       requested in slot 560, two waiting blocks, then 100 crossings from a
+       crossing-zero in slot 567 with accepts in the first 60, whose windows
+       read crossings from before the restart while the crossings after it
+       write the same rows (with seed 1, 38 of these events sent, 4 of them
+       with lost records)
+     - as ``readout_lost``, with the records of crossings from before the
+       restart read with their own slot indices, or lost once a crossing
+       after the restart has written their row
    * - ``readout_lost_reset``
      - accepts in every slot at L 480 and W 3 from slot 490 to 569, a reset
        after slot 569, then a crossing-zero in the first cycle after it,
@@ -1207,7 +1217,7 @@ Limitations
   (``ready`` with 0 beats), where the occupancy is the sum of the events
   held, and under a hold schedule where its two occupancy bounds agree (see
   the model description). Elsewhere every accept is taken as kept.
-* Accepts less than three slots apart are made only in the four
+* Accepts less than three slots apart are made only in the five
   ``readout_lost`` tests, in the full build, with L 480 and a stream that is
   always ready. The reduced build cannot lose a record, because U = 4 allows
   only W = 1, whose four rows fit in the five free cycles of a slot.
@@ -1221,7 +1231,7 @@ Limitations
   ready) from 64 cycles after the accept would have taken it by then, and the
   others are open (``reset_open``). With a hold schedule, an event is open at
   a reset when no drained block comes between its accept and the reset.
-* None of the drops that the sink decides from the stream in the four
+* None of the drops that the sink decides from the stream in the five
   ``readout_lost`` tests (seed 1) would change if every last beat came one
   cycle earlier or later, so the cycle in which an event stops being held is
   not tested. The hold and release lines work on whole blocks and cannot place

@@ -1103,3 +1103,36 @@ def readout_restart():
                       "L 47 W 1 and L 57 W 2")
     case.close(gen.moderate(rng), accepts=plan.accepts)
     return case
+
+
+@test
+def readout_lost_restart_window():
+    case = lossy_case("readout_lost_restart_window", 127, readout_value(480, 3))
+
+    # a burst at L 480 and W 3 from the crossing-zero after a restart, with the derandomizer
+    # empty at its start: its windows read crossings from before the restart, and the
+    # crossings after it write their rows while the copy falls behind
+    restart, start, after = 560, 567, 60
+    spaced = range(490, restart, 10)
+    light = range(start - 480, start + after - 477)
+    accepts = []
+    for count in range(restart + 1):
+        fc = (1 if count == 0 else 0) | (ACCEPT if count in spaced else 0)
+        slot = lossy_slot(case, fc, count in light)
+        if count in spaced:
+            accepts.append(3)
+    case.apb_write(slot, 2, regs.CTRL, regs.CTRL_RESTART, err=0)
+    for count in range(restart + 1, start):
+        case.idle_slot(comment="drain")
+    waiting_blocks(case, 2)
+    for count in range(after + 40):
+        fc = (1 if count == 0 else 0) | (ACCEPT if count < after else 0)
+        lossy_slot(case, fc, False)
+        if count < after:
+            accepts.append(3)
+    lossy_close(case, accepts, ())
+    case.notes.append(f"accepts every 10 slots from slot {spaced[0]} at L 480 and W 3, a restart "
+                      f"requested in slot {restart}, two waiting blocks, then {after + 40} "
+                      f"crossings from a crossing-zero in slot {start} with accepts in the first "
+                      f"{after}")
+    return case

@@ -286,19 +286,22 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   require, and the testbench fails them if it has not. `throttle` still never
   rises in the two acceptance runs.
 - Accepts less than three slots apart are made only in `readout_lost`,
-  `readout_lost_mix`, `readout_lost_restart` and `readout_lost_reset`, in the
-  full build, with L 480 and a stream that is always ready. Every record and
-  event is checked exactly there. The testbench decides each drop that depends
-  on the stream timing from the occupancy of the stream it sees (with seed 1,
-  8 of 19, 17 of 92, 33 of 56 and 8 of 24 such accepts were dropped), and the
-  model gives the lost records for every copy state those drops can lead to
-  (21, 3, 19 and 24 records lost). In `readout_lost_restart` the accepts go on
-  through the six drain slots of a restart, which write no row, and the
-  crossings after the next crossing-zero overwrite rows still being copied. It
-  makes no accept after that crossing-zero. Windows of crossings from before a
-  restart read after the next crossing-zero are tested in `readout_restart`
-  only, in the full build with accepts at least three slots apart, so no
-  record of such a window is lost in any test. In
+  `readout_lost_mix`, `readout_lost_restart`, `readout_lost_restart_window`
+  and `readout_lost_reset`, in the full build, with L 480 and a stream that is
+  always ready. Every record and event is checked exactly there. The testbench
+  decides each drop that depends on the stream timing from the occupancy of
+  the stream it sees (with seed 1, 8 of 19, 17 of 92, 33 of 56, 22 of 46 and 8
+  of 24 such accepts were dropped), and the model gives the lost records for
+  every copy state those drops can lead to (21, 3, 19, 11 and 24 records
+  lost). In `readout_lost_restart` the accepts go on through the six drain
+  slots of a restart, which write no row, and the crossings after the next
+  crossing-zero overwrite rows still being copied. It makes no accept after
+  that crossing-zero. `readout_lost_restart_window` makes its burst after the
+  crossing-zero that follows a restart, so its windows read crossings from
+  before the restart, and the 11 records lost there are crossings from before
+  the restart whose rows the crossings after it wrote first. At L 480 no
+  window of these tests reaches the drain slots, which `readout_restart` reads
+  with accepts at least three slots apart. In
   `readout_lost_reset` a reset comes right after an accept in the burst, with
   copies pending in 207 of the 212 copy states the model allows, and a second
   burst follows it. The 80 events before that reset are open at it (sent
