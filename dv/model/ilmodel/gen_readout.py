@@ -941,14 +941,14 @@ def restart_stop():
         case.stim.write(mon.inject_select(0), select)
         case.stim.write(mon.INJECT_CTRL, mon.INJECT_ENABLE)
 
-    def run(count, fc_at, restart=True):
+    def run(count, fc_at, restart=True, size=window):
         """A crossing-zero and count crossings, the last with a restart request."""
         case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
         for number in range(count):
             fc = (1 if number == 0 else 0) | fc_at.get(number, 0)
             slot = traffic_slot(case, rng, fc=fc, comment="crossing-zero" if number == 0 else "")
             if fc & ACCEPT:
-                accepts.append(window)
+                accepts.append(size)
         if restart:
             case.apb_write(slot, 2, regs.CTRL, regs.CTRL_RESTART, err=0)
         return slot
@@ -1000,7 +1000,7 @@ def restart_stop():
 
     # a resync in the stop cycle would be deferred after a commit made in the drain: it
     # neither counts nor defers, and the epoch holds
-    slot = run(14, {2: ACCEPT, 9: ACCEPT})
+    run(14, {2: ACCEPT, 9: ACCEPT})
     slot = case.idle_slot(comment="drain 1, READOUT written and a commit requested")
     case.commit_window(slot, latency, 1)
     case.idle_slot(fc=2, comment="drain 2, resync commits")
@@ -1011,10 +1011,8 @@ def restart_stop():
     slot = case.idle_slot(fc=2, comment="stop, resync with a commit pending")
     case.apb_read(slot, 4, regs.STATUS)
     waiting((regs.STATUS, regs.DEFER_COUNT, regs.CZ_IGNORED_COUNT))
-    accepts_before = len(accepts)
-    run(20, {0: ACCEPT, 4: ACCEPT, 11: ACCEPT})
-    accepts[accepts_before:] = [1] * (len(accepts) - accepts_before)
-    slot = stop_block(case, 0, "plain")
+    run(20, {0: ACCEPT, 4: ACCEPT, 11: ACCEPT}, size=1)
+    stop_block(case, 0, "plain")
     waiting((regs.STATUS, regs.DEFER_COUNT))
     case.stim.idle(case.drain_cycles(accepts[-6:], "always"))
 
