@@ -504,6 +504,23 @@ with the same name.
      - every frame exact, no frame for the slot of a phase-0 restart or after
        the ignored crossing-zero, ``STATUS``, ``SLOT_INDEX``,
        ``CZ_IGNORED_COUNT`` and ``IRQ_STATUS`` as the model gives them
+   * - ``restart_stop``
+     - five restarts with fast commands sampled in the cycle the slot stops:
+       an accept, a test pulse, a crossing-zero with an accept and a test
+       pulse, a resync with a commit requested that a commit made in the
+       drain would defer, and after a reset all four bits with a commit
+       requested that the resync would make at once. Half of the links are
+       injected on test pulses and the spy buffer is armed for a test pulse
+       before three of the stops. Each stop is followed by a crossing-zero
+       and traffic with accepts and test pulses, at L 8 and W 2 (W 1 after
+       the commit in the drain)
+     - every frame, event and record equal to the model, so no event for an
+       accept in the stop cycle, no injected crossing and no epoch change
+       from it, and the spy capture started by the first test pulse after
+       the next start. ``RO_ACCEPT_COUNT``, ``CZ_IGNORED_COUNT``,
+       ``DEFER_COUNT``, ``SPY_CTRL``, ``SPY_STATUS`` and every ``SPY_DATA``
+       word as the model gives them. After a stop with a commit pending,
+       ``STATUS`` is compared without its commit-pending bit
    * - ``monitor_links``
      - CRC errors, crossing-number mismatches and both at once on two links
        per crossing, skews 0 to 8, a masked link, a link that drops in
@@ -655,6 +672,16 @@ with the same name.
      - as ``readout_lost``, with a drain slot overwriting no row and the
        crossings after the restart overwriting the rows of windows still to
        be copied
+   * - ``readout_lost_restart_window``
+     - accepts every 10 slots from slot 490 at L 480 and W 3, a restart
+       requested in slot 560, two waiting blocks, then 100 crossings from a
+       crossing-zero in slot 567 with accepts in the first 60, whose windows
+       read crossings from before the restart while the crossings after it
+       write the same rows (with seed 1, 38 of these events sent, 4 of them
+       with lost records)
+     - as ``readout_lost``, with the records of crossings from before the
+       restart read with their own slot indices, or lost once a crossing
+       after the restart has written their row
    * - ``readout_lost_reset``
      - accepts in every slot at L 480 and W 3 from slot 490 to 569, a reset
        after slot 569, then a crossing-zero in the first cycle after it,
@@ -663,6 +690,16 @@ with the same name.
        reset and events numbered from 0 after it. The 80 events before the
        reset are open at it, because no drained block lies between them and
        the reset
+   * - ``readout_restart``
+     - a restart requested in slot 69, a crossing-zero with an accept in
+       slot 76, then accepts at least three slots apart whose windows lie
+       before the restart, end at its last crossing, reach into its six drain
+       slots, straddle the next start or follow it, at L 40 and W 3, L 47
+       and W 1, and L 57 and W 2 (23 accepts, 28 records of crossings from
+       before the restart, 6 windows in error), ``always`` ready
+     - every event and record equal to the model: the crossings from before
+       the restart read with their own slot indices and crossing numbers,
+       and every window that reaches a drain slot in error
    * - ``readout_inject``
      - accepts of injected crossings, first with every link injected on
        every crossing, then half of the links on test pulses with a masked
@@ -874,6 +911,11 @@ name written with ``--geometry reduced``.
      - every read back as written, ``PLANE_CTRL`` with its unused plane bits
    * - ``restart_edges``
      - the full-build case at reduced size
+     - as in the full build
+   * - ``restart_stop``
+     - the full-build case at reduced size with L 4 and W 1, so a window
+       read within four slots of a restart's new start reaches a drain slot
+       and is in error
      - as in the full build
    * - ``monitor_meet``, ``monitor_meet_spy``, ``monitor_meet_inject``,
        ``monitor_meet_irq``, ``monitor_meet_irq_mon``,
@@ -1175,7 +1217,7 @@ Limitations
   (``ready`` with 0 beats), where the occupancy is the sum of the events
   held, and under a hold schedule where its two occupancy bounds agree (see
   the model description). Elsewhere every accept is taken as kept.
-* Accepts less than three slots apart are made only in the four
+* Accepts less than three slots apart are made only in the five
   ``readout_lost`` tests, in the full build, with L 480 and a stream that is
   always ready. The reduced build cannot lose a record, because U = 4 allows
   only W = 1, whose four rows fit in the five free cycles of a slot.
@@ -1189,7 +1231,7 @@ Limitations
   ready) from 64 cycles after the accept would have taken it by then, and the
   others are open (``reset_open``). With a hold schedule, an event is open at
   a reset when no drained block comes between its accept and the reset.
-* None of the drops that the sink decides from the stream in the four
+* None of the drops that the sink decides from the stream in the five
   ``readout_lost`` tests (seed 1) would change if every last beat came one
   cycle earlier or later, so the cycle in which an event stops being held is
   not tested. The hold and release lines work on whole blocks and cannot place

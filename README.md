@@ -290,17 +290,22 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   require, and the testbench fails them if it has not. `throttle` still never
   rises in the two acceptance runs.
 - Accepts less than three slots apart are made only in `readout_lost`,
-  `readout_lost_mix`, `readout_lost_restart` and `readout_lost_reset`, in the
-  full build, with L 480 and a stream that is always ready. Every record and
-  event is checked exactly there. The testbench decides each drop that depends
-  on the stream timing from the occupancy of the stream it sees (with seed 1,
-  8 of 19, 17 of 92, 33 of 56 and 8 of 24 such accepts were dropped), and the
-  model gives the lost records for every copy state those drops can lead to
-  (21, 3, 19 and 24 records lost). In `readout_lost_restart` the accepts go on
-  through the six drain slots of a restart, which write no row, and the
-  crossings after the next crossing-zero overwrite rows still being copied. It
-  makes no accept after that crossing-zero, because the model does not predict
-  a window of crossings from before a restart read after it. In
+  `readout_lost_mix`, `readout_lost_restart`, `readout_lost_restart_window`
+  and `readout_lost_reset`, in the full build, with L 480 and a stream that is
+  always ready. Every record and event is checked exactly there. The testbench
+  decides each drop that depends on the stream timing from the occupancy of
+  the stream it sees (with seed 1, 8 of 19, 17 of 92, 33 of 56, 22 of 46 and 8
+  of 24 such accepts were dropped), and the model gives the lost records for
+  every copy state those drops can lead to (21, 3, 19, 11 and 24 records
+  lost). In `readout_lost_restart` the accepts go on through the six drain
+  slots of a restart, which write no row, and the crossings after the next
+  crossing-zero overwrite rows still being copied. It makes no accept after
+  that crossing-zero. `readout_lost_restart_window` makes its burst after the
+  crossing-zero that follows a restart, so its windows read crossings from
+  before the restart, and the 11 records lost there are crossings from before
+  the restart whose rows the crossings after it wrote first. At L 480 no
+  window of these tests reaches the drain slots, which `readout_restart` reads
+  with accepts at least three slots apart. In
   `readout_lost_reset` a reset comes right after an accept in the burst, with
   copies pending in 207 of the 212 copy states the model allows, and a second
   burst follows it. The 80 events before that reset are open at it (sent
@@ -342,10 +347,16 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   of a read started there, and `RO_OCCUPANCY` and `RO_THROTTLE_COUNT` cannot
   be read in a slot block in the model. `throttle` before the reset is
   checked at phase 0 of each block, not in every cycle.
-- The model and its generators refuse a resync, accept or test pulse in the
-  cycle in which a drained slot stops, because the Restart section of the
-  specification gives the effect of a crossing-zero there only. No test makes
-  one, and `readout_lost_restart` accepts in the six drain slots only.
+- The specification does not say what becomes of a commit request still
+  pending when a drained slot stops (committed while the slot waits, or kept
+  until a resync after the next start). `restart_stop` samples a resync in the
+  stop cycle with such a request twice, with a shadow equal to the bank in
+  use, and checks that the resync neither commits (epoch) nor defers
+  (`DEFER_COUNT`). Until the next reset it does not compare `CTRL`,
+  `COMMIT_COUNT`, the commit-pending bit of `STATUS` or
+  `IRQ_STATUS.COMMIT_DONE`, and it makes no resync, commit request or shadow
+  write. The accept, test pulse and crossing-zero in the stop cycle are
+  checked exactly, in both builds.
 - The soak tests (`soak`, `soak_short`) assume that the readout stream with
   random ready keeps every event. Their generator checks only that the
   derandomizer would still hold every event with a sink taking one beat in three
