@@ -725,7 +725,9 @@ While the slot is stopped or waiting, setting ``COMMIT_REQUEST`` commits at
 once: the shadow is copied into both banks in the next cycle,
 ``COMMIT_REQUEST`` clears, ``COMMIT_COUNT`` counts and ``IRQ_STATUS.COMMIT_DONE``
 is set. The epoch does not change. This is how the chip is configured before
-the first crossing-zero.
+the first crossing-zero. A commit still requested or deferred when a drained
+slot stops is made in the same way in the cycle after the stop, and the
+deferral ends.
 
 Readout settings (``READOUT``) are taken from the bank of the accept's slot when
 the accept is sampled, so pending accepts keep the window they were accepted
