@@ -212,7 +212,6 @@ class Control:
         self.copied = None
         self.last_commit = None
         self.deferred = None
-        self.commit_open = False
         self.counter = {address: 0 for address in regs.COUNTERS}
         self.irq_status = 0
         self.irq_enable = 0
@@ -338,27 +337,13 @@ class Control:
         self.record(cycle, True, True)
 
     def stop(self, cycle):
-        if self.deferred is not None:
-            raise StimulusError(f"cycle {cycle}: the slot stops with a commit deferred; the "
-                                "outcome is not specified")
-        if self.commit_request and not self.commit_open:
-            self.open_commit(cycle)
         self.state = WAITING
         self.unsettle(regs.STATUS, cycle, cycle + SETTLE, "slot stops")
 
-    def open_commit(self, cycle):
-        # whether a request still pending at the stop is committed while the slot waits or
-        # stays pending is not specified; with a shadow equal to the bank in use both leave
-        # the settings and the epoch as they are, so only the commit state is left open
-        if regs.Settings.from_shadow(self.shadow) is not self.banks[self.epoch]:
-            raise StimulusError(f"cycle {cycle}: the slot stops with a commit pending and a "
-                                "shadow that differs from the bank in use")
-        end = min((first for first, _ in self.timeline.resets if first > cycle),
-                  default=self.timeline.cycles + 1)
-        self.commit_open = True
-        for address in (regs.CTRL, regs.COMMIT_COUNT):
-            self.unsettle(address, cycle, end, "commit pending at the stop")
-        self.irq_causes.append((regs.IRQ_COMMIT_DONE, cycle + 1, end))
+        # a commit requested or deferred at the stop is copied into both banks
+        if self.commit_request:
+            self.deferred = None
+            self.copy_at = (cycle + 1, "both")
 
     def ignore_cz(self, cycle):
         self.bump(regs.CZ_IGNORED_COUNT, cycle)
@@ -367,8 +352,6 @@ class Control:
     # configuration commit
 
     def resync(self, cycle):
-        if self.commit_open:
-            raise StimulusError(f"cycle {cycle}: a resync after a stop with a commit pending")
         if not self.commit_request or self.deferred is not None:
             return
         if self.last_commit is None or self.count >= self.last_commit + COMMIT_SPACING:
@@ -432,9 +415,6 @@ class Control:
         if address == regs.SLOT_INDEX and self.started and self.state == WAITING:
             raise StimulusError(f"cycle {cycle}: SLOT_INDEX is not pinned down while waiting "
                                 "after a restart")
-        if address == regs.STATUS and self.commit_open:
-            value = self.status_value()
-            return monitor.Masked({value, value & ~regs.STATUS_COMMIT_PENDING}), 0
         value = {
             regs.ID: regs.CHIP_ID,
             regs.CTRL: int(self.commit_request),
@@ -477,9 +457,6 @@ class Control:
         if area in ("mon", "readout"):
             raise StimulusError(f"write to {address:04x} is not modelled")
         if area == "shadow":
-            if self.commit_open:
-                raise StimulusError(f"cycle {cycle}: a shadow write after a stop with a commit "
-                                    "pending")
             if self.commit_request:
                 self.bump(regs.REFUSED_COUNT, cycle, SETTLE)
                 return 1
@@ -494,9 +471,6 @@ class Control:
             return 0
         low = data & 0xFF if strobe & 1 else 0
         if address == regs.CTRL:
-            if low & regs.CTRL_COMMIT_REQUEST and self.commit_open:
-                raise StimulusError(f"cycle {cycle}: a commit request after a stop with a "
-                                    "commit pending")
             if low & regs.CTRL_COMMIT_REQUEST:
                 pending.append(lambda: self.request_commit(cycle))
             if low & regs.CTRL_RESTART and self.state == RUNNING:
@@ -551,11 +525,6 @@ def expect(access, data, err):
             continue
         given = getattr(access, name)
         if given is None:
-            setattr(access, name, value)
-        elif isinstance(value, monitor.Masked) and isinstance(given, int):
-            if given & value.mask != value.data:
-                raise ModelError(f"read of {regs.name(access.addr)} at cycle {access.access}: "
-                                 f"the case expects {given:x}, the model gives {value:x}")
             setattr(access, name, value)
         elif given != DONT_CARE and given != value:
             raise ModelError(f"{'write' if access.write else 'read'} of {regs.name(access.addr)} "

@@ -138,29 +138,39 @@ def check_restart_at_phase_zero_and_stop():
 
 def check_stop_cycle_commands():
     # a resync with a commit pending, a test pulse and a crossing-zero in the stop cycle: the
-    # crossing-zero is counted, the epoch does not flip and the commit state is left open
+    # crossing-zero is counted, the resync commits nothing and the request is copied into both
+    # banks in the cycle after the stop
     case = little_case(1)
     raw = traffic.empty()
+    threshold = regs.class_cfg(1)
     case.slot(raw, fc=1)
     slot = case.slot(raw)
     case.apb_write(slot, 2, regs.CTRL, regs.CTRL_RESTART, err=0)
     slot = case.idle_slot()
-    case.apb_write(slot, 2, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
-    for _ in range(5):
+    case.apb_write(slot, 2, threshold, 9, err=0)
+    case.apb_write(slot, 4, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
+    for _ in range(4):
         case.idle_slot()
-    slot = case.idle_slot(fc=0xF)
-    case.apb_read(slot, 4, regs.STATUS)
+    slot = case.idle_slot()
+    refused = case.apb_write(slot, 8, threshold, 11)
+    stop = case.idle_slot(fc=0xF)
+    late = case.apb_write(stop, 0, threshold, 12)
+    case.apb_read(stop, 4, regs.STATUS)
+    case.apb_read(stop, 6, regs.CTRL)
     case.slot(raw, fc=1)
     case.slot(raw)
-    case.finish(raw, reads=(regs.CZ_IGNORED_COUNT, regs.DEFER_COUNT))
+    case.finish(raw, reads=(regs.CZ_IGNORED_COUNT, regs.DEFER_COUNT, regs.COMMIT_COUNT))
     model = case.run()
     assert [crossing.epoch for crossing in model.crossings] == [0] * 5
-    status = slot.apb[0].data
-    assert (status.data, status.mask) == (regs.STATUS_WAITING,
-                                          ~regs.STATUS_COMMIT_PENDING & 0xFFFF_FFFF)
-    assert [access.data for access in case.stim.items[-3:-1]] == [1, 0]
+    assert [int(crossing.settings.class_threshold[0]) for crossing in model.crossings] == \
+        [regs.shadow_reset()[threshold] & 0xFFF] * 2 + [9] * 3
+    assert (refused.err, late.err) == (1, 0)
+    assert [access.data for access in stop.apb[1:]] == [regs.STATUS_WAITING, 0]
+    assert [access.data for access in case.stim.items[-4:-1]] == [1, 0, 1]
+    assert (regs.IRQ_COMMIT_DONE, refused.access + 1, refused.access + 3) in \
+        model.control.irq_causes
 
-    # a resync in a later slot is refused, because the commit state is open
+    # a resync in a later run commits as usual, with the epoch flipping
     case = little_case(1)
     case.slot(raw, fc=1)
     slot = case.slot(raw)
@@ -170,14 +180,50 @@ def check_stop_cycle_commands():
     for _ in range(6):
         case.idle_slot()
     case.slot(raw, fc=1)
+    slot = case.slot(raw)
+    case.apb_write(slot, 2, threshold, 9, err=0)
+    case.apb_write(slot, 4, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
     case.slot(raw, fc=2)
-    case.finish(raw)
-    try:
-        case.run()
-    except StimulusError:
-        pass
-    else:
-        raise AssertionError("a resync after a stop with a commit pending must be refused")
+    case.slot(raw)
+    case.finish(raw, reads=(regs.COMMIT_COUNT,))
+    model = case.run()
+    assert [crossing.epoch for crossing in model.crossings] == [0, 0, 0, 0, 0, 1, 1]
+    assert int(model.crossings[-1].settings.class_threshold[0]) == 9
+    assert case.stim.items[-2].data == 2
+
+
+def check_stop_deferred_commit():
+    # a commit in drain slot 1 and a resync in drain slot 3 defer the next one to the stop
+    # slot, where the deferral ends and the commit is copied into both banks
+    case = little_case(1)
+    raw = traffic.empty()
+    threshold = regs.class_cfg(1)
+    case.slot(raw, fc=1)
+    slot = case.slot(raw)
+    case.apb_write(slot, 2, regs.CTRL, regs.CTRL_RESTART, err=0)
+    case.apb_write(slot, 4, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
+    slot = case.idle_slot(fc=2)
+    case.apb_write(slot, 3, threshold, 9, err=0)
+    case.apb_write(slot, 5, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
+    case.idle_slot()
+    slot = case.idle_slot(fc=2)
+    deferred = case.apb_read(slot, 4, regs.STATUS)
+    for _ in range(3):
+        case.idle_slot(fc=2)
+    stop = case.idle_slot()
+    case.apb_read(stop, 4, regs.STATUS)
+    case.slot(raw, fc=1)
+    case.slot(raw)
+    case.finish(raw, reads=(regs.DEFER_COUNT, regs.COMMIT_COUNT))
+    model = case.run()
+    assert [crossing.epoch for crossing in model.crossings] == [0, 0, 1, 1, 1]
+    assert [int(crossing.settings.class_threshold[0]) for crossing in model.crossings][2:] == \
+        [9] * 3
+    assert deferred.data == (regs.STATUS_RUNNING | regs.STATUS_DRAINING | regs.STATUS_EPOCH
+                             | regs.STATUS_COMMIT_PENDING | regs.STATUS_COMMIT_DEFERRED)
+    assert stop.apb[0].data == regs.STATUS_WAITING | regs.STATUS_EPOCH
+    assert [access.data for access in case.stim.items[-3:-1]] == [1, 2]
+    assert model.control.deferred is None
 
 
 def check_reset_drops_frames_in_flight():
