@@ -999,7 +999,7 @@ def restart_stop():
     spy_readback()
 
     # a resync in the stop cycle would be deferred after a commit made in the drain: it
-    # neither counts nor defers, and the epoch holds
+    # neither counts nor defers, and the request still pending is committed after the stop
     run(14, {2: ACCEPT, 9: ACCEPT})
     slot = case.idle_slot(comment="drain 1, READOUT written and a commit requested")
     case.commit_window(slot, latency, 1)
@@ -1046,8 +1046,165 @@ def restart_stop():
     for address in READ_BACK + (regs.STATUS, regs.DEFER_COUNT, regs.CZ_IGNORED_COUNT):
         case.stim.read(address)
     spy_readback()
+
+    # a menu change requested in the drain and pending at the stop is copied into both banks
+    # in the next cycle, and shadow writes that complete up to then are refused
+    shadow = dict(settings)
+    changed = [readout_value(11, 3), readout_value(8, 2)] if full else \
+        [readout_value(5, 1), readout_value(4, 1)]
+    threshold = regs.class_cfg(1)
+    checks = []
+    run(16, {4: ACCEPT, 9: ACCEPT})
+    # class 1 at threshold 0 takes every tower that passes the ratio cut, so that the new
+    # bank shows in many frames of the reduced build as well
+    shadow[threshold] &= ~0xFFF
+    shadow[regs.READOUT] = changed[0]
+    slot = case.idle_slot(comment="drain 1, class 1 threshold and READOUT written, commit "
+                          "requested")
+    case.apb_write(slot, 1, threshold, shadow[threshold], err=0)
+    case.apb_write(slot, 3, regs.READOUT, shadow[regs.READOUT], err=0)
+    case.apb_write(slot, 5, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
+    slot = case.idle_slot(comment="drain 2, shadow write refused")
+    case.apb_write(slot, 2, regs.JET_SEED, 55, err=1)
+    case.apb_read(slot, 5, regs.STATUS)
+    for number in range(3, 6):
+        case.idle_slot(comment=f"drain {number}")
+    slot = case.idle_slot(comment="drain 6, shadow write completing in the stop cycle")
+    case.apb_write(slot, 8, regs.JET_SEED, 55, err=1)
+    slot = case.idle_slot(comment="stop with a commit pending, shadow write after the copy")
+    case.apb_write(slot, 0, regs.JET_SEED, 55, err=0)
+    shadow[regs.JET_SEED] = 55
+    for phase, address in ((3, regs.CTRL), (5, regs.STATUS), (7, regs.COMMIT_COUNT)):
+        case.apb_read(slot, phase, address)
+    waiting((regs.CTRL, regs.STATUS, regs.COMMIT_COUNT, regs.REFUSED_COUNT, regs.IRQ_STATUS,
+             threshold, regs.READOUT, regs.JET_SEED))
+    case.stim.write(regs.IRQ_STATUS, regs.IRQ_COMMIT_DONE)
+    case.stim.read(regs.IRQ_STATUS)
+
+    # the next run shows the new menu, and JET_SEED follows by a resync in it
+    first = len(case.stim.blocks())
+    window = shadow[regs.READOUT] >> 16 or 1
+    slot = run(24, {3: ACCEPT, 6: 2, 8: ACCEPT, 14: ACCEPT, 19: ACCEPT}, restart=False,
+               size=window)
+    checks.append((first, len(case.stim.blocks()), threshold, settings[threshold]))
+    blocks = case.stim.blocks()
+    case.apb_write(blocks[first + 5], 3, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
+    case.apb_read(blocks[first + 10], 2, regs.STATUS)
+    case.apb_write(slot, 2, regs.CTRL, regs.CTRL_RESTART, err=0)
+    stop_block(case, 0, "plain")
+    waiting((regs.STATUS, regs.COMMIT_COUNT, regs.DEFER_COUNT))
+
+    # a commit deferred at the stop is made in both banks after it and the deferral ends,
+    # once when due in the stop slot and once when due two slots after it
+    for index, drain in enumerate((1, 3)):
+        old = shadow[threshold]
+        shadow[regs.READOUT] = changed[1 - index]
+        slot = run(14, {2: ACCEPT, 8: ACCEPT}, restart=False, size=window)
+        case.apb_write(slot, 2, regs.CTRL, regs.CTRL_RESTART, err=0)
+        if drain > 1:
+            for number in range(1, drain - 1):
+                case.idle_slot(comment=f"drain {number}")
+            slot = case.idle_slot(comment=f"drain {drain - 1}, READOUT written and a commit "
+                                  "requested")
+            case.apb_write(slot, 1, regs.READOUT, shadow[regs.READOUT], err=0)
+            case.apb_write(slot, 3, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
+        else:
+            case.apb_write(slot, 4, regs.READOUT, shadow[regs.READOUT], err=0)
+            case.apb_write(slot, 6, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
+        shadow[threshold] = settings[threshold] & ~(0xFFF * index)
+        slot = case.idle_slot(fc=2, comment=f"drain {drain}, resync commits, class 1 "
+                              "threshold written and a commit requested")
+        case.apb_write(slot, 3, threshold, shadow[threshold], err=0)
+        case.apb_write(slot, 5, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
+        slot = case.idle_slot(fc=2, comment=f"drain {drain + 1}, resync deferred")
+        case.apb_read(slot, 5, regs.STATUS)
+        slot = case.idle_slot(fc=2, comment=f"drain {drain + 2}, resync while deferred")
+        case.apb_read(slot, 4, regs.DEFER_COUNT)
+        case.apb_read(slot, 6, regs.STATUS)
+        for number in range(drain + 3, 7):
+            case.idle_slot(comment=f"drain {number}")
+        if index:
+            slot = case.idle_slot(comment="stop with a commit deferred, CTRL read in the copy "
+                                  "cycle, shadow write taken")
+            case.apb_read(slot, 0, regs.CTRL)
+            case.apb_write(slot, 1, regs.JET_SEED, 60, err=0)
+            shadow[regs.JET_SEED] = 60
+        else:
+            slot = case.idle_slot(comment="stop with a commit deferred, shadow write refused")
+            case.apb_write(slot, 0, regs.JET_SEED, 60, err=1)
+        for phase, address in ((3, regs.CTRL), (5, regs.STATUS), (7, regs.COMMIT_COUNT)):
+            case.apb_read(slot, phase, address)
+        waiting((regs.CTRL, regs.STATUS, regs.COMMIT_COUNT, regs.DEFER_COUNT,
+                 regs.REFUSED_COUNT, regs.IRQ_STATUS, threshold))
+        case.stim.write(regs.IRQ_STATUS, regs.IRQ_COMMIT_DONE)
+        case.stim.read(regs.IRQ_STATUS)
+        if index:
+            # a commit requested while waiting is made at once
+            shadow[regs.SUM_THRESHOLD] = settings[regs.SUM_THRESHOLD] + 2
+            case.stim.write(regs.SUM_THRESHOLD, shadow[regs.SUM_THRESHOLD])
+            case.stim.write(regs.CTRL, regs.CTRL_COMMIT_REQUEST)
+            case.stim.idle(2)
+            for address in (regs.CTRL, regs.STATUS, regs.COMMIT_COUNT, regs.SUM_THRESHOLD):
+                case.stim.read(address)
+        window = shadow[regs.READOUT] >> 16 or 1
+        first = len(case.stim.blocks())
+        run(20, {3: ACCEPT, 9: ACCEPT, 15: ACCEPT}, size=window)
+        checks.append((first, len(case.stim.blocks()), threshold, old))
+        stop_block(case, 0, "plain")
+        waiting((regs.STATUS, regs.COMMIT_COUNT))
+
+    # a commit request that completes in the stop cycle is made in the same way
+    old = shadow[threshold]
+    shadow[threshold] = settings[threshold]
+    slot = run(12, {2: ACCEPT, 7: ACCEPT}, size=window)
+    for number in range(1, 7):
+        slot = case.idle_slot(comment=f"drain {number}")
+        if number == 3:
+            case.apb_write(slot, 2, threshold, shadow[threshold], err=0)
+    case.apb_write(slot, 8, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
+    slot = case.idle_slot(comment="stop, commit requested in this cycle")
+    for phase, address in ((0, regs.CTRL), (3, regs.CTRL), (5, regs.STATUS),
+                           (7, regs.COMMIT_COUNT)):
+        case.apb_read(slot, phase, address)
+    waiting((regs.IRQ_STATUS, threshold))
+    first = len(case.stim.blocks())
+    run(20, {3: ACCEPT, 9: ACCEPT, 15: ACCEPT}, size=window)
+    checks.append((first, len(case.stim.blocks()), threshold, old))
+    stop_block(case, 0, "plain")
+    case.stim.idle(case.drain_cycles(accepts, "always"))
+    for address in READ_BACK + (regs.STATUS, regs.COMMIT_COUNT, regs.DEFER_COUNT,
+                                regs.REFUSED_COUNT):
+        case.stim.read(address)
     case.stim.end(24)
+    case.notes.append("then a class 1 threshold and READOUT requested in the drain and pending "
+                      "at the stop, shadow writes refused before the copy and taken after it, "
+                      "twice a commit deferred at the stop, due in the stop slot and two slots "
+                      "after it, and a commit request completing in the stop cycle")
+    case.run()
+    for first, last, address, value in checks:
+        changed_frames = menu_shows(case.model, first, last, address, value)
+        if not changed_frames:
+            raise ModelError(f"{case.name}: no frame of blocks {first} to {last - 1} depends "
+                             f"on the {regs.name(address)} committed at the stop")
+        case.notes.append(f"blocks {first} to {last - 1}: {changed_frames} frames differ from "
+                          "those under the threshold before the stop")
     return case
+
+
+def menu_shows(model, first, last, address, value):
+    """Frames of blocks first to last - 1 that would differ with one shadow value put back."""
+    from . import physics
+    count = 0
+    for crossing in model.crossings:
+        if not first <= crossing.block < last:
+            continue
+        shadow = dict(crossing.settings.shadow)
+        shadow[address] = value
+        before = physics.process(crossing.raw, crossing.status, regs.Settings.from_shadow(shadow))
+        words = physics.frame_words(before, crossing.bcid, crossing.epoch,
+                                    int(crossing.settings.selfcheck))
+        count += list(words) != list(crossing.words)
+    return count
 
 
 @test
