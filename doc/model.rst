@@ -128,7 +128,12 @@ from the cycle after its access phase. A resync commits when ``COMMIT_REQUEST``
 is set and six slots have passed since the previous commit, otherwise the
 commit is deferred to that slot. The copy is made at t(k) + 1, so a shadow
 write that completes at t(k) + 1 is refused and ``CTRL`` reads 0 from t(k) + 2.
-Each crossing takes the bank of the epoch in force at its slot.
+Each crossing takes the bank of the epoch in force at its slot. While the slot
+is stopped or waiting, a commit request is copied into both banks in the cycle
+after it is set, and the epoch is kept. A commit still requested or deferred
+when a drained slot stops is copied in the same way in the cycle after the
+stop, and the deferral ends. As with a resync, a shadow write that completes
+in the copy cycle is refused and ``CTRL`` reads 0 from the cycle after it.
 
 Each link is checked against its own frame window once it is aligned, with the
 status precedence of the specification (masked, down, CRC error, crossing
@@ -382,23 +387,11 @@ Where the specification leaves a choice, the model takes the reading below.
    * - accept with the crossing-zero that starts the slot
      - acts, and its window lies before the start, which after a restart
        holds the crossings from before it
-   * - commit request still pending when the slot stops
-     - not pinned down (committed while the slot waits, or kept until a
-       resync after the next start), see below
 
 The generator avoids the cases that the specification does not settle at all:
-a commit deferred when the slot stops, fast commands other than an accept
-with the crossing-zero that starts the slot, a read of ``BCID`` while the slot
-is not running, and a read of ``SLOT_INDEX`` while the slot waits after a
-restart.
-
-A commit request still pending when the slot stops is taken only with a
-shadow equal to the bank in use, so that committing it while the slot waits
-changes no setting and no epoch. Until the next reset, ``CTRL`` and
-``COMMIT_COUNT`` are then not pinned down, ``STATUS`` is checked without its
-commit-pending bit, ``IRQ_STATUS.COMMIT_DONE`` may be set in any cycle after
-the stop, and a resync, a commit request or a shadow write stops the
-generator.
+fast commands other than an accept with the crossing-zero that starts the
+slot, a read of ``BCID`` while the slot is not running, and a read of
+``SLOT_INDEX`` while the slot waits after a restart.
 
 A write of ``CTRL.RESTART`` that completes in a phase-0 cycle of a running
 slot drains from that slot on, and one that completes in the cycle of the
@@ -473,7 +466,12 @@ Top-level tests
        commit made in the drain would defer, and after a reset all four bits
        with a commit requested, each sampled in the cycle the slot stops,
        with injection on test pulses and the spy buffer armed for one, then
-       a crossing-zero and traffic with accepts and test pulses
+       a crossing-zero and traffic with accepts and test pulses. Then a class
+       1 threshold and ``READOUT`` requested in the drain and still pending at
+       the stop, commits deferred at the stop (due in the stop slot and two
+       slots after it) and a request completing in the stop cycle, each
+       followed by traffic under the new bank. Shadow writes are refused in
+       the drain, in the stop cycle and in the copy cycle and taken after it
    * - ``monitor_links``, ``monitor_hot``, ``monitor_selfcheck``,
        ``monitor_spy``, ``monitor_inject``, ``monitor_reset``, and the meets
        ``monitor_meet``, ``monitor_meet_spy``, ``monitor_meet_inject``,

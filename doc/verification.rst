@@ -513,14 +513,28 @@ with the same name.
        injected on test pulses and the spy buffer is armed for a test pulse
        before three of the stops. Each stop is followed by a crossing-zero
        and traffic with accepts and test pulses, at L 8 and W 2 (W 1 after
-       the commit in the drain)
+       the commit in the drain). Four more stops carry a commit: a class 1
+       threshold of 0 and L 11 W 3 requested in the drain and still pending,
+       a commit deferred to the stop slot and one deferred to two slots after
+       it (both behind a commit made by a resync in the drain), and a request
+       that completes in the stop cycle. Shadow writes are tried so that they
+       complete in a drain slot, in the stop cycle, in the copy cycle and two
+       cycles after the stop, and a commit is made by a resync in a later run
+       and while waiting
      - every frame, event and record equal to the model, so no event for an
        accept in the stop cycle, no injected crossing and no epoch change
        from it, and the spy capture started by the first test pulse after
        the next start. ``RO_ACCEPT_COUNT``, ``CZ_IGNORED_COUNT``,
        ``DEFER_COUNT``, ``SPY_CTRL``, ``SPY_STATUS`` and every ``SPY_DATA``
-       word as the model gives them. After a stop with a commit pending,
-       ``STATUS`` is compared without its commit-pending bit
+       word as the model gives them. A commit pending or deferred at a stop
+       is copied into both banks in the cycle after it with the epoch kept,
+       so the crossings after the next crossing-zero carry the new class
+       threshold and window. The generator stops unless some of their frames
+       differ from those under the bank in use before the stop. ``CTRL``
+       (from the copy cycle), ``STATUS``, ``COMMIT_COUNT``,
+       ``REFUSED_COUNT``, ``IRQ_STATUS.COMMIT_DONE`` and the shadow
+       registers as the model gives them, and every refused write with
+       ``pslverr``
    * - ``monitor_links``
      - CRC errors, crossing-number mismatches and both at once on two links
        per crossing, skews 0 to 8, a masked link, a link that drops in
@@ -915,7 +929,8 @@ name written with ``--geometry reduced``.
    * - ``restart_stop``
      - the full-build case at reduced size with L 4 and W 1, so a window
        read within four slots of a restart's new start reaches a drain slot
-       and is in error
+       and is in error. The commits at the stop set L 5 and W 1 in place of
+       L 11 and W 3, which puts every window after the next start in error
      - as in the full build
    * - ``monitor_meet``, ``monitor_meet_spy``, ``monitor_meet_inject``,
        ``monitor_meet_irq``, ``monitor_meet_irq_mon``,

@@ -347,16 +347,16 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   of a read started there, and `RO_OCCUPANCY` and `RO_THROTTLE_COUNT` cannot
   be read in a slot block in the model. `throttle` before the reset is
   checked at phase 0 of each block, not in every cycle.
-- The specification does not say what becomes of a commit request still
-  pending when a drained slot stops (committed while the slot waits, or kept
-  until a resync after the next start). `restart_stop` samples a resync in the
-  stop cycle with such a request twice, with a shadow equal to the bank in
-  use, and checks that the resync neither commits (epoch) nor defers
-  (`DEFER_COUNT`). Until the next reset it does not compare `CTRL`,
-  `COMMIT_COUNT`, the commit-pending bit of `STATUS` or
-  `IRQ_STATUS.COMMIT_DONE`, and it makes no resync, commit request or shadow
-  write. The accept, test pulse and crossing-zero in the stop cycle are
-  checked exactly, in both builds.
+- A commit still requested or deferred when a drained slot stops is checked
+  only in `restart_stop`, in both builds, at four stops: a request pending from
+  the drain, commits deferred to the stop slot and to two slots after it, and a
+  request that completes in the stop cycle. Frames, events, records and
+  register reads after them are compared with the model. `CTRL` is read in
+  the copy cycle at one stop only. `IRQ_STATUS.COMMIT_DONE` is read after its
+  window has closed and `irq` is not checked in this test, so the cycle in
+  which the bit is set is not seen. The two earlier stops with a request
+  pending (a resync, and all four fast commands, in the stop cycle) keep a
+  shadow equal to the bank in use, so their commits change no setting.
 - The soak tests (`soak`, `soak_short`) assume that the readout stream with
   random ready keeps every event. Their generator checks only that the
   derandomizer would still hold every event with a sink taking one beat in three
