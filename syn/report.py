@@ -134,6 +134,8 @@ def read_timing(out):
             timing["check_setup"] = int(rest)
         elif key == "gate_checks" and rest.isdigit():
             timing["gate_checks"] = int(rest)
+        elif key == "reset_only_endpoints" and rest.isdigit():
+            timing["reset_only_endpoints"] = int(rest)
         elif key in ("worst_setup", "worst_hold", "gate_setup"):
             timing[key] = None if rest == "none" else parse_path(rest, key)
         elif key == "tns":
@@ -151,7 +153,7 @@ def read_timing(out):
             raise ReportError(f"timing.txt: cannot parse '{line}'")
     if not ended:
         raise ReportError("timing.txt ends early (no end line)")
-    for key in ("check_setup", "worst_setup", "worst_hold", "tns", "gate_checks"):
+    for key in ("check_setup", "reset_only_endpoints", "worst_setup", "worst_hold", "tns", "gate_checks"):
         if key not in timing:
             raise ReportError(f"timing.txt has no {key} line")
     if not timing["paths"]:
@@ -266,7 +268,8 @@ def main():
               + ("" if timing.get("gate_setup") is None else f" at {timing['gate_setup']['end']}"),
               f"flip-flops behind a clock gate: {total_gated} of {total_flops}",
               f"hold, ideal clock before hold repair: worst slack {slack_text(timing['worst_hold'])} ps",
-              f"yosys check problems: {problems}, sta check_setup lines: {timing['check_setup']}", ""]
+              f"yosys check problems: {problems}, sta check_setup lines: {timing['check_setup']}, "
+              f"end points fed by rst only: {timing['reset_only_endpoints']}", ""]
     small = [m for m in memories if m[4] == "flops"]
     large = [m for m in memories if m[4] != "flops"]
     lines.append(f"arrays of 4096 bits or less in flip-flops: {len(small)}, "

@@ -60,10 +60,59 @@ proc worst {args} {
 }
 
 # design checks: unclocked registers, unconstrained endpoints, loops
+with_output_to_variable text {check_setup -verbose}
 set problems [open $out/timing_checks.txt w]
-puts $problems [string trim [with_output_to_variable text {check_setup -verbose}]]
+puts $problems [string trim $text]
 close $problems
-puts $result "check_setup [llength [split [string trim $text] \n]]"
+
+# An end point whose only start point is rst has no constraint here because
+# of the false path above. It is timed with the buffered reset net in layout,
+# so it is listed apart and not counted.
+proc reset_only {name} {
+  set pins [get_pins -quiet $name]
+  if {[llength $pins] != 1} {
+    return 0
+  }
+  set starts [get_fanin -to $pins -startpoints_only -flat]
+  if {[llength $starts] == 0} {
+    return 0
+  }
+  foreach start $starts {
+    if {[get_full_name $start] ne "rst"} {
+      return 0
+    }
+  }
+  return 1
+}
+
+set counted 0
+set reset_ends 0
+set groups {}
+foreach line [split [string trim $text] \n] {
+  if {[string match "Warning:*" $line]} {
+    lappend groups [list $line 0 0]
+  } elseif {[string trim $line] ne ""} {
+    if {[llength $groups] == 0} {
+      lappend groups [list "" 0 0]
+    }
+    lassign [lindex $groups end] header items kept
+    incr items
+    if {[string match "*unconstrained endpoint*" $header] && [reset_only [string trim $line]]} {
+      incr reset_ends
+    } else {
+      incr kept
+    }
+    lset groups end [list $header $items $kept]
+  }
+}
+foreach group $groups {
+  lassign $group header items kept
+  if {$kept > 0 || $items == 0} {
+    incr counted [expr {$kept + 1}]
+  }
+}
+puts $result "check_setup $counted"
+puts $result "reset_only_endpoints $reset_ends"
 
 foreach {tag min_max} {setup max hold min} {
   set path_end [worst -path_delay $min_max]
