@@ -186,8 +186,7 @@ ro_order records 137
 lnk_rx_align wide4 134
 lnk_rx_align link0 125
 lnk_rx_align link4 125
-lnk_rx_align link8 125
-mon hot 120"
+lnk_rx_align link8 125"
 plan=$(awk -F'\t' -v previous="$previous" -v slow="$slow" '
   BEGIN {
     n = split(slow, lines, "\n")

@@ -1,7 +1,8 @@
 # il_mon at the reduced size with free inputs, and il_ctl for IRQ_STATUS and
 # irq. Every task is unbounded. The smtbmc tasks prove by k-induction, where
 # the depth is the induction length and the base case runs from reset to the
-# same depth. The unit task follows one link chosen by the solver.
+# same depth. The unit task follows one link chosen by the solver. The hot task
+# runs on bitwuzla, which proves it in seconds where yices took five minutes.
 [tasks]
 counters
 selfcheck
@@ -17,7 +18,7 @@ unit: depth 8
 
 [engines]
 counters: smtbmc yices
-hot: smtbmc yices
+hot: smtbmc bitwuzla
 unit: smtbmc yices
 selfcheck: abc pdr
 irq: abc pdr
