@@ -110,20 +110,29 @@ coverage:
 	$(PYTHON) scripts/coverage.py --tests build/cov/test --out build/coverage || status=1; \
 	exit $$status
 
-# ci runs the proofs beside lint, elab and the simulation chain (test, coverage, mutants-ci), and
-# splits the cores between the proofs and the simulations. The cores are those of the machine
-# unless JOBS is given, for example to leave room for other work.
+# ci runs the proofs beside lint, elab and the simulation chain (test, coverage, mutants-ci). The
+# cores are those of the machine unless JOBS is given, for example to leave room for other work.
+# The simulations take about two thirds of the processor time, so they get two thirds of the
+# cores and the proofs half, each rounded up. The sum exceeds the cores, so that neither side
+# leaves a core idle once the other has ended. Memory caps both, with 4 GB kept for lint and
+# elab, 2 GB for a proof job and 1.5 GB for a simulation job.
 CORES := $(if $(filter command line environment,$(origin JOBS)),$(JOBS),$(shell nproc 2>/dev/null || echo 1))
-CI_FORMAL_JOBS ?= $(shell n=$(CORES); j=$$(( n / 2 )); echo $$(( j < 1 ? 1 : j )))
-CI_TEST_JOBS ?= $(shell n=$(CORES); j=$$(( n - $(CI_FORMAL_JOBS) )); j=$$(( j > 4 ? 4 : j )); echo $$(( j < 1 ? 1 : j )))
+MEMORY_GB := $(shell awk '/^MemTotal:/ { print int($$2 / 1048576) }' /proc/meminfo 2>/dev/null || echo 4)
+CI_FORMAL_JOBS ?= $(shell n=$(CORES); m=$(MEMORY_GB); j=$$(( (n + 1) / 2 )); \
+  k=$$(( (m - 4) / 4 )); j=$$(( j > k ? k : j )); echo $$(( j < 1 ? 1 : j )))
+CI_TEST_JOBS ?= $(shell n=$(CORES); m=$(MEMORY_GB); j=$$(( (2 * n + 2) / 3 )); \
+  k=$$(( (m - 4 - 2 * $(CI_FORMAL_JOBS)) * 2 / 3 )); j=$$(( j > k ? k : j )); echo $$(( j < 1 ? 1 : j )))
 CI_OUT := build/ci
 
-# $(call ci_phase,name,command) runs a phase into its log and records its result and time
+# $(call ci_phase,name,command) runs a phase into its log and records its result, its wall time
+# and the processor time of every process it waited for
 define ci_phase
-start=$$SECONDS; result=passed; \
-{ unset MAKEFLAGS MFLAGS; $(2); } >$(CI_OUT)/$(1).log 2>&1 </dev/null || result=failed; \
-echo "$$result $$((SECONDS - start))" >$(CI_OUT)/$(1).status; \
-echo "== $(1) $$result in $$((SECONDS - start)) s"; \
+start=$$SECONDS; result=passed; TIMEFORMAT='%U %S'; \
+{ time { unset MAKEFLAGS MFLAGS; $(2); } >$(CI_OUT)/$(1).log 2>&1 </dev/null; } \
+  2>$(CI_OUT)/$(1).cpu || result=failed; \
+cpu=$$(awk 'NF == 2 { printf "%d", $$1 + $$2 }' $(CI_OUT)/$(1).cpu); \
+echo "$$result $$((SECONDS - start)) $${cpu:-0}" >$(CI_OUT)/$(1).status; \
+echo "== $(1) $$result in $$((SECONDS - start)) s, $${cpu:-0} s of processor time"; \
 cat $(CI_OUT)/$(1).log
 endef
 
@@ -164,14 +173,15 @@ ci:
 	start=$$SECONDS; \
 	echo "ci: $(CORES) cores, $(CI_FORMAL_JOBS) for the proofs and $(CI_TEST_JOBS) for the tests and mutants"; \
 	$(MAKE) --no-print-directory -j4 --output-sync=recurse ci-simulation ci-formal ci-lint ci-elab || true; \
-	failed=""; times=""; \
+	failed=""; times=""; total=0; \
 	for phase in $(CI_PHASES); do \
-	  read -r result seconds <$(CI_OUT)/$$phase.status 2>/dev/null || { result=failed; seconds=-; }; \
+	  read -r result seconds cpu <$(CI_OUT)/$$phase.status 2>/dev/null || { result=failed; seconds=-; cpu=0; }; \
 	  [ "$$result" = passed ] || failed="$$failed $$phase"; \
-	  times="$$times $$phase $$seconds s,"; \
+	  times="$$times $$phase $$seconds s ($${cpu:-0} s processor),"; \
+	  total=$$((total + $${cpu:-0})); \
 	done; \
 	echo; \
-	echo "ci phases:$${times%,}; $$((SECONDS - start)) s in all"; \
+	echo "ci phases:$${times%,}; $$((SECONDS - start)) s in all, $$total s of processor time"; \
 	if [ -n "$$failed" ]; then echo "ci failed:$$failed"; else echo "ci passed"; fi; \
 	if [ -f build/formal/summary.txt ]; then tail -n 1 build/formal/summary.txt; fi; \
 	grep '^mutants:' $(CI_OUT)/mutants-ci.log 2>/dev/null | tail -n 1 || true; \

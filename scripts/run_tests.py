@@ -344,7 +344,7 @@ def main():
     if args.seed == 0:
         raise SystemExit("error: seed 0 asks Verilator for a random seed, give a fixed one")
 
-    jobs = max(1, min(args.jobs, 4))
+    jobs = max(1, args.jobs)
     OUT.mkdir(parents=True, exist_ok=True)
     expected = previous_build_times()
     for stale in ("summary.txt", "passed_units.txt", "results.tsv", "builds.tsv"):
@@ -384,7 +384,8 @@ def main():
                 if waiting_runs:
                     pending.add(pool.submit(run, waiting_runs.pop(0), args.seed, args.run_timeout))
                 else:
-                    pending.add(pool.submit(build, waiting_builds.pop(0), jobs, args.build_timeout))
+                    pending.add(pool.submit(build, waiting_builds.pop(0), min(jobs, 4),
+                                            args.build_timeout))
             done, pending = concurrent.futures.wait(
                 pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
