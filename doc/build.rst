@@ -436,16 +436,42 @@ the machine image, and the script stops when one of them is missing.
 
 It then runs ``make ci``. Lint, elaboration and the proofs run beside the
 simulation chain, which runs the tests, the coverage report and ``make
-mutants-ci`` one after the other. The cores of the machine, or ``JOBS`` when
-given, are split in half between the proofs and the simulation chain, with at
-most four simulation jobs. ``CI_FORMAL_JOBS`` and ``CI_TEST_JOBS`` set the
-split directly. The proofs run at their CI depth (``FORMAL_DEPTH=ci``). The tests run on the coverage build in ``build/test``, and the
+mutants-ci`` one after the other. The job counts come from the cores of the
+machine, or ``JOBS`` when given, and from its memory. The simulation chain
+takes about two thirds of the processor time of a run and the proofs one
+third, so the simulation chain gets two thirds of the cores and the proofs
+half, each rounded up. The two counts add up to more than the cores, so that
+neither side leaves a core idle once the other has ended. Memory caps them,
+with 4 GB kept for lint and elaboration, 2 GB for each proof job and 1.5 GB for
+each simulation job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cores
+     - Proof jobs
+     - Simulation jobs
+   * - 2
+     - 1
+     - 2
+   * - 4
+     - 2
+     - 3
+   * - 8
+     - 4
+     - 6
+
+A simulation build compiles with at most four processes of its own.
+``CI_FORMAL_JOBS`` and ``CI_TEST_JOBS`` set the counts directly. The proofs run
+at their CI depth (``FORMAL_DEPTH=ci``). The tests run on the coverage build in ``build/test``, and the
 mutants are built with the same options, so that each mutant finds the files
 it does not change in the compiler cache (``build/ccache``). Unit testbenches
 are built with ``--output-groups 0``, one object file per C++ file. Each phase
 writes its log and result to ``build/ci``, and a phase without a result counts
-as failed. The end of the output gives the time of each phase, names the
-failed phases and repeats the closing lines of the proofs, the mutants, the
+as failed. Each phase prints its wall time and the processor time of every
+process it waited for, and the formal phase prints both times for every
+task. The end of the output gives the times of each phase and their sum, names
+the failed phases and repeats the closing lines of the proofs, the mutants, the
 coverage report and the tests, the test line last. ``make mutants-ci`` is
 skipped, and counted as failed, when the tests failed. The measured run time
 is in the README.

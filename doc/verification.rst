@@ -1573,11 +1573,11 @@ full depth after the CI depths were added.
      - unbounded
      - 3 s
    * - ``mon`` ``hot``
-     - smtbmc yices, k-induction
+     - smtbmc bitwuzla, k-induction
      - unbounded, induction length 12
-     - 2 min
+     - 6 s
      - the same
-     - 119 s
+     - 3 s
    * - ``mon`` ``unit``
      - smtbmc yices, k-induction
      - unbounded, induction length 8
