@@ -1466,12 +1466,13 @@ result fails CI. The other tasks run the same in both modes.
 
 The ``make formal`` times are wall times of earlier ``make formal`` runs on
 the shared machine, except for ``link4``, which was run again at 45 cycles.
-The CI times are processor seconds from the summary of ``sby``, measured by
-``FORMAL_DEPTH=ci bash scripts/formal.sh`` on the shared machine while
-other work ran (load average up to 36 on eight cores), so the wall times were
-up to ten times longer. The ``cover`` task was timed alone on a quiet machine
-(wall and processor time). The eight bounded tasks were not run again at their
-full depth after the CI depths were added.
+The ``make formal`` time of ``mon`` ``hot`` is the wall time of
+``FORMAL_DEPTH=ci bash scripts/formal.sh dv/formal/mon.sby``, which runs that
+task as ``make formal`` does. The CI times are processor seconds from the
+summary of ``sby`` in the formal phase of ``make ci``, run by ``.ci/run`` on a
+fresh clone with two cores (``taskset -c 6,7``) on the shared machine while
+other work ran (load average about 20 on eight cores). The eight bounded
+tasks were not run again at their full depth after the CI depths were added.
 
 .. list-table::
    :header-rows: 1
@@ -1487,67 +1488,67 @@ full depth after the CI depths were added.
      - 45
      - 7 min each (``link4`` 334 s of processor time)
      - 36
-     - 166 s, 162 s, 152 s
+     - 173 s, 175 s, 174 s
    * - ``lnk_rx_align`` ``any``
      - abc bmc3
      - 30
      - 8 min
      - 30
-     - 514 s
+     - 431 s
    * - ``lnk_rx_align`` ``wide4``
      - abc bmc3
      - 36
      - 4 min
      - 30
-     - 139 s
+     - 144 s
    * - ``latency`` ``bmc``
      - abc bmc3
      - 130
      - 3 min
      - 130
-     - 329 s
+     - 360 s
    * - ``ctl_commit`` ``bmc``
      - abc bmc3
      - 36
      - 8 min
      - 24
-     - 228 s
+     - 206 s
    * - ``ctl_commit`` ``bit0``, ``bit11``, ``bit1086``, ``bit1290``
      - abc pdr
      - unbounded
      - 1 min each
      - unbounded
-     - 45 s, 53 s, 67 s, 43 s
+     - 44 s, 53 s, 66 s, 57 s
    * - ``ro_order`` ``bmc``
      - abc bmc3
      - 17
      - 4 min
      - 16
-     - 260 s
+     - 197 s
    * - ``ro_order`` ``small``
      - abc bmc3
      - 18
      - 6 min
      - 17
-     - 216 s
+     - 207 s
    * - ``ro_order`` ``records``
      - abc bmc3
      - 74
      - 9 min
      - 54
-     - 137 s
+     - 175 s
    * - ``ro_order`` ``contents``
      - abc bmc3
      - 74
      - 4 min
      - 54
-     - 71 s
+     - 55 s
    * - ``ro_order`` ``cover``
      - smtbmc boolector
      - 74, step 73 only
      - 156 s
      - 74, step 73 only
-     - 159 s
+     - 181 s
    * - ``eg_exclusive`` ``prove``
      - abc pdr
      - unbounded
@@ -1565,7 +1566,7 @@ full depth after the CI depths were added.
      - unbounded, induction length 6
      - 6 s
      - the same
-     - 6 s
+     - 7 s
    * - ``mon`` ``selfcheck``
      - abc pdr
      - unbounded
@@ -1577,19 +1578,19 @@ full depth after the CI depths were added.
      - unbounded, induction length 12
      - 6 s
      - the same
-     - 3 s
+     - 5 s
    * - ``mon`` ``unit``
      - smtbmc yices, k-induction
      - unbounded, induction length 8
      - 20 s
      - the same
-     - 25 s
+     - 29 s
    * - ``mon`` ``irq``
      - abc pdr
      - unbounded
      - 7 s
      - unbounded
-     - 9 s
+     - 10 s
    * - ``counters`` ``ctl``
      - smtbmc yices, k-induction
      - unbounded, induction length 8
@@ -1607,19 +1608,19 @@ full depth after the CI depths were added.
      - 16
      - 58 s
      - 16
-     - 55 s
+     - 48 s
    * - ``counters`` ``ro_buf_cover``
      - smtbmc yices
      - 16
      - 19 s
      - 16
-     - 11 s
+     - 10 s
 
-The 26 tasks measured at the CI depth took 2,835 s of processor time, and
-with 159 s for the ``cover`` task the formal phase comes to about 50 minutes,
-above its aim of about 40. Its longest task is ``any``. Part of the
-figure comes from the load of the machine, which also lengthens processor
-time.
+In that run the 27 tasks took 2,835 s of processor time, about 47 minutes of
+one core and above the aim of about 40, and the formal phase took 4,438 s of
+wall time with its one proof job beside two simulation jobs. Its longest task
+is ``any``. Part of the figure comes from the load of the machine, which also
+lengthens processor time.
 
 The ``cover`` task of ``ro_order`` was also run with assumptions that fix its
 control (crossings in slots 0 to 3, a single accept with W = 1 at the start of
@@ -1640,6 +1641,21 @@ Two other engines were tried on the loaded machine and are not used.
 the ``ctl_commit`` ``bmc`` task and about ten times slower over the first 28
 steps of ``records``. ``abc pdr`` on the commit proof with the solver's bit had
 proved 3 of its 8 assertions when it was stopped after 616 s of wall time.
+
+A later round of trials, also on the loaded machine, moved ``mon`` ``hot``
+to ``smtbmc bitwuzla``. It proves the task by k-induction at the same length
+in 3 to 5 s of processor time, where yices took 310 s in the last CI run before
+it. ``abc pdr`` had proved 4 of the 8 outputs of ``hot`` after 5 minutes and
+was stopped. Bitwuzla was slower than yices on ``mon`` ``unit`` (55 s against
+25 s) and ``counters`` (12 s against 6 s), and slower than ``abc bmc3`` on
+``lnk_rx_align`` ``any`` (more than 2 minutes for step 22 alone) and on
+``ro_order`` ``small`` (past 5 minutes at step 17), so those tasks keep their
+engines. On the ``cover`` task it reached the first cover statement at step
+73 after 159 s but not the second within the next 5 minutes, so boolector
+stays. One alignment task with the link chosen by the solver was also run at
+the 36 cycles of the fixed-link tasks (``any`` at depth 36). It took 1,125 s
+of processor time, more than twice the three fixed-link tasks together, so
+CI keeps ``link0``, ``link4`` and ``link8`` beside ``any`` at 30 cycles.
 
 Alignment
 ~~~~~~~~~
