@@ -2,18 +2,10 @@
 export PLATFORM = asap7
 export DESIGN_NAME = $(IL_TOP)
 export DESIGN_NICKNAME = $(IL_BLOCK)
-export VERILOG_FILES = $(IL_SOURCES)
-export VERILOG_TOP_PARAMS = $(IL_TOP_PARAMS)
 export SDC_FILE = $(IL_SYN_DIR)/constraints.sdc
 
-# netlist of make synth, or synthesis by the flow for a unit at another size
-ifneq ($(strip $(IL_NETLIST)),)
+# The flow takes the netlist of make synth as it is and runs no synthesis.
 export SYNTH_NETLIST_FILES = $(IL_NETLIST)
-endif
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
-export SYNTH_SLANG_ARGS = $(IL_SLANG_ARGS)
-export SYNTH_CANONICALIZE_TCL = $(IL_SYN_DIR)/pnr_ram.tcl
 
 # no full-adder cell mapping
 export ADDER_MAP_FILE =
@@ -34,6 +26,7 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export MACRO_PLACE_HALO = 2 2
+
 export GDS_ALLOW_EMPTY = fake.*
 
 # square die from syn/pnr_size.tcl, given to the flow after its synthesis

@@ -21,9 +21,8 @@ fail() {
 }
 
 case "$stage" in
-  finish | synth) target=$stage ;;
-  canonicalize) target=do-yosys-canonicalize ;;
-  *) fail "PNR_STAGE must be finish, synth or canonicalize, not $stage" ;;
+  floorplan | place | cts | grt | finish) ;;
+  *) fail "PNR_STAGE must be floorplan, place, cts, grt or finish, not $stage" ;;
 esac
 
 for tool in make openroad yosys python3 timeout rsync sha256sum /usr/bin/time; do
@@ -53,83 +52,52 @@ case "$block" in
 esac
 size=${PNR_PARAMS-$size}
 size=$(echo $size)
-
-# design and sources
-listed=$(python3 scripts/filelist.py --list rtl/il_l1calo.f) || fail "rtl/il_l1calo.f is incomplete"
-sources=$listed
+for param in $size; do
+  [[ "$param" =~ ^[A-Z_]+=[0-9]+$ ]] || fail "PNR_PARAMS takes NAME=VALUE words, not $param"
+done
 if [ "$block" = reduced ]; then
   top=il_l1calo
   [ -z "$size" ] || fail "PNR_PARAMS applies to a unit, the reduced build takes rtl/build_formal.f"
-  slang_args=""
 else
-  unit_list=rtl/${block#il_}/files.f
-  [[ "$block" == il_* && -f "$unit_list" ]] || fail "no unit $block: $unit_list not found"
-  unit_files=$(python3 scripts/filelist.py --list "$unit_list") || fail "$unit_list is incomplete"
-  for file in $unit_files; do
-    grep -qxF "$file" <<<"$listed" || sources+=$'\n'$file
-  done
+  [[ "$block" == il_* && -f rtl/${block#il_}/files.f ]] || fail "no unit $block: rtl/${block#il_}/files.f not found"
   top=$block
-  slang_args="--allow-toplevel-iface-ports"
-fi
-top_params=""
-for param in $size; do
-  [[ "$param" =~ ^[A-Z_]+=[0-9]+$ ]] || fail "PNR_PARAMS takes NAME=VALUE words, not $param"
-  top_params+="${param%=*} ${param#*=} "
-done
-
-# The layout starts from the netlist of make synth, with its clock gates and
-# macros, so that it holds the logic that make power measures. make synth has
-# no parameter overrides for a unit, so a unit at another size is synthesized
-# by the flow itself.
-netlist=""
-if [ -z "$size" ] && [ "$stage" = finish ]; then
-  syn_out=build/syn/$block
-  current() {
-    [ -s "$syn_out/netlist.v" ] && [ -s "$syn_out/sources.sha256" ] &&
-      sha256sum --quiet --status -c "$syn_out/sources.sha256"
-  }
-  if current; then
-    echo "pnr: using the netlist of the last make synth BLOCK=$block, its sources are unchanged"
-  else
-    echo "pnr: the netlist of $block is missing or its sources changed, running make synth BLOCK=$block"
-    # a timing failure before placement still leaves a netlist to lay out
-    bash syn/synth.sh "$block" || echo "pnr: make synth failed, see $syn_out/results.txt"
-    current || fail "make synth wrote no current netlist in $syn_out"
-  fi
-  netlist=$syn_out/netlist.v
 fi
 
-# The flow runs on a copy of the sources, the netlist and syn/, so that edits
-# made while it runs do not reach a later stage.
+# The layout starts from the netlist of make synth at the layout size, with its
+# clock gates and macros, so that it holds the logic that make power measures.
+# The folder name follows syn/synth.sh.
+syn_out=build/syn/$block
+[ -n "$size" ] && syn_out+=_$(echo "$size" | tr 'A-Z ' 'a-z_' | tr -d =)
+current() {
+  [ -s "$syn_out/netlist.v" ] && [ -s "$syn_out/sources.sha256" ] &&
+    sha256sum --quiet --status -c "$syn_out/sources.sha256"
+}
+if current; then
+  echo "pnr: using the netlist in $syn_out, its sources are unchanged"
+else
+  echo "pnr: the netlist in $syn_out is missing or its sources changed, running make synth"
+  # a timing failure before placement still leaves a netlist to lay out
+  SYN_PARAMS="$size" bash syn/synth.sh "$block" || echo "pnr: make synth failed, see $syn_out/results.txt"
+  current || fail "make synth wrote no current netlist in $syn_out"
+fi
+
+# The flow runs on a copy of the netlist and syn/, so that edits made while it
+# runs do not reach a later stage.
 work=${PNR_WORK:-build/pnr/$block}
 [[ "$work" == build/* && "$work" != *..* ]] || fail "PNR_WORK must be a folder under build/, not $work"
 work=$PWD/$work
 rm -rf "$work"
-mkdir -p "$work/src"
-for file in $sources; do
-  mkdir -p "$work/src/$(dirname "$file")"
-  cp "$file" "$work/src/$file"
-done
+mkdir -p "$work"
 rsync -a syn/ "$work/syn/"
-source_paths=""
-for file in $sources; do
-  source_paths+="$work/src/$file "
-done
-if [ -n "$netlist" ]; then
-  cp "$netlist" "$work/netlist.v"
-  netlist=$work/netlist.v
-fi
+cp "$syn_out/netlist.v" "$work/netlist.v"
+netlist=$work/netlist.v
 git rev-parse HEAD >"$work/commit.txt" 2>/dev/null || echo unknown >"$work/commit.txt"
 git status --porcelain --untracked-files=no -- rtl syn >"$work/changes.txt" 2>/dev/null || true
 
 flow=(make -f "$flow_home/Makefile" "DESIGN_CONFIG=$work/syn/config.mk" "WORK_HOME=$work"
-  "NUM_CORES=$cores" "IL_TOP=$top" "IL_BLOCK=$block" "IL_SOURCES=$source_paths"
-  "IL_TOP_PARAMS=$top_params" "IL_SLANG_ARGS=$slang_args" "IL_SYN_DIR=$work/syn"
-  "IL_NETLIST=$netlist")
+  "NUM_CORES=$cores" "IL_TOP=$top" "IL_BLOCK=$block" "IL_SYN_DIR=$work/syn" "IL_NETLIST=$netlist")
 
-origin="synthesized by the flow"
-[ -n "$netlist" ] && origin="netlist of make synth"
-echo "pnr: $block (top $top, ${size:-default parameters}, $origin), $cores cores, log in $work/flow.log"
+echo "pnr: $block (top $top, ${size:-default parameters}, netlist of make synth), $cores cores, up to $stage, log in $work/flow.log"
 start=$(date +%s)
 status=0
 run_flow() {
@@ -142,29 +110,24 @@ run_flow() {
   fi
 }
 
-# the die follows from the cell area and the port count of the synthesized block
-if [ "$target" = finish ]; then
-  run_flow synth
-  run_flow run RUN_SCRIPT="$work/syn/pnr_size.tcl"
-  read -r die core < <(sed -n 's/.* die \([0-9]*\) core \([0-9]*\)$/\1 \2/p' "$work/size.txt" 2>/dev/null) ||
-    fail "no die size in $work/size.txt, see $work/flow.log"
-  echo "pnr: $(cat "$work/size.txt")"
-  flow+=("IL_DIE=$die" "IL_CORE=$core")
-fi
-run_flow "$target"
+# the die follows from the cell area and the port count of the netlist
+run_flow synth
+run_flow run RUN_SCRIPT="$work/syn/pnr_size.tcl"
+read -r die core < <(sed -n 's/.* die \([0-9]*\) core \([0-9]*\)$/\1 \2/p' "$work/size.txt" 2>/dev/null) ||
+  fail "no die size in $work/size.txt, see $work/flow.log"
+echo "pnr: $(cat "$work/size.txt")"
+flow+=("IL_DIE=$die" "IL_CORE=$core")
+run_flow "$stage"
 elapsed=$(($(date +%s) - start))
 
-# synthesis only, for the array mapping, with no layout check or report
+# A run stopped at an earlier stage has no routed design to check, so it
+# reports no result.
 if [ "$stage" != finish ]; then
-  memories=$(find "$work/objects" -name memories.txt | head -n 1)
-  [ -n "$memories" ] || fail "no memories.txt under $work/objects"
-  echo "pnr: $stage of $block took ${elapsed} s, arrays in $memories"
-  awk '{count[$NF]++} END {for (result in count) print "pnr: " count[result] " " result}' "$memories"
-  grep -q ' over_limit$' "$memories" && fail "an array above the limit was left in flip-flops"
+  echo "pnr: $stage of $block took ${elapsed} s, the layout was not checked, see $work/reports and $work/logs"
   exit 0
 fi
 
 (cd "$work" && "${flow[@]}" run RUN_SCRIPT="$work/syn/pnr_check.tcl") >"$work/check.log" 2>&1 ||
   fail "layout check did not run, see $work/check.log"
 python3 "$work/syn/pnr_report.py" --work "$work" --block "$block" --size "${size:-full}" \
-  ${netlist:+--netlist "$netlist"}
+  --netlist "$netlist"

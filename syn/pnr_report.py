@@ -117,7 +117,7 @@ def main():
     parser.add_argument("--work", required=True, type=Path)
     parser.add_argument("--block", required=True)
     parser.add_argument("--size", required=True)
-    parser.add_argument("--netlist", type=Path)
+    parser.add_argument("--netlist", required=True, type=Path)
     args = parser.parse_args()
 
     base = Path("asap7") / args.block / "base"
@@ -126,7 +126,7 @@ def main():
         drc = count_drc(args.work / "reports" / base / "5_route_drc.rpt")
         steps = read_steps(args.work / "logs" / base)
         wall, peak = read_time(args.work / "time.txt")
-        taken = args.netlist is None or same_netlist(args.netlist, args.work / "results" / base)
+        taken = same_netlist(args.netlist, args.work / "results" / base)
     except (OSError, ValueError) as error:
         print(f"pnr: error: {error}", file=sys.stderr)
         return 1
@@ -138,9 +138,8 @@ def main():
     if check["clocks"] != {"clk": PERIOD}:
         failures.append(f"clocks are {clocks}, not clk at {PERIOD:.0f} ps")
     utilization = 100 * check["area"] / (check["core"][0] * check["core"][1])
-    source = "netlist of make synth" if args.netlist else "synthesized by the flow"
     routed = check["nets"] - check["unrouted"]
-    lines = [f"layout of {args.block}, size {args.size}, {source}, clock {clocks}",
+    lines = [f"layout of {args.block}, size {args.size}, netlist of make synth, clock {clocks}",
              f"cells {check['cells']} (clock gates {check['gates']}, macros {check['macros']}), "
              f"cell area {check['area']:.1f} um2, die {check['die'][0]:.1f} x {check['die'][1]:.1f} um, "
              f"utilization {utilization:.1f}% of the core",

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # usage: syn/synth.sh [il_l1calo | reduced | il_<unit>], or BLOCK=<name> from make
+#        SYN_PARAMS="NAME=VALUE ..." sets parameters of a unit
 set -euo pipefail
 export TMPDIR=/tmp
 # abc hangs without a usable terminal type
@@ -21,6 +22,11 @@ fail() {
   exit 1
 }
 
+params=$(echo ${SYN_PARAMS:-})
+for param in $params; do
+  [[ "$param" =~ ^[A-Z_]+=[0-9]+$ ]] || fail "SYN_PARAMS takes NAME=VALUE words, not $param"
+done
+
 # tools and platform
 for tool in yosys sta iverilog vvp python3 gzip timeout; do
   command -v "$tool" >/dev/null 2>&1 || fail "$tool not found"
@@ -40,13 +46,18 @@ if [ "$block" = il_l1calo ] || [ "$block" = reduced ]; then
   fi
   top=il_l1calo
   mode=chip
+  [ -z "$params" ] || fail "SYN_PARAMS applies to a unit, the reduced build takes rtl/build_formal.f"
   slang_args=""
   python3 scripts/filelist.py "$filelist" || fail "$filelist is incomplete"
 else
   unit=${block#il_}
   unit_list=rtl/$unit/files.f
   [[ "$block" == il_* && -f "$unit_list" ]] || fail "no unit $block: $unit_list not found"
+  # a unit at other parameters has a folder of its own, named after them
   out=build/syn/$block
+  if [ -n "$params" ]; then
+    out+=_$(echo "$params" | tr 'A-Z ' 'a-z_' | tr -d =)
+  fi
   top=$block
   mode=unit
   mkdir -p "$out"
@@ -57,6 +68,9 @@ else
     echo "-f rtl/il_l1calo.f"
     for file in $unit_files; do
       grep -qxF "$file" <<<"$listed" || echo "$file"
+    done
+    for param in $params; do
+      echo "-G$param"
     done
     echo "--top $block"
   } >"$filelist"
@@ -69,6 +83,7 @@ rm -f "$out"/sources.sha256
 
 # files this run reads, so that make power can tell whether the netlist is current
 sources=$(python3 scripts/filelist.py --list "$filelist") || fail "$filelist is incomplete"
+[ "$mode" = unit ] && sources+=$'\n'$filelist
 sha256sum $sources syn/synth.sh syn/synth.tcl syn/ram_macros.tcl syn/fakeram.txt syn/fakeram_map.v \
   >"$out/sources.sha256.tmp" || fail "cannot read the sources of $filelist"
 
@@ -112,7 +127,7 @@ if ! grep -q '^TEST PASSED' "$ram_out/run.log" || grep -q 'TEST FAILED' "$ram_ou
 fi
 echo "synth: RAM macro mapping matches il_ram_1p and il_ram_1r1w ($(grep '^TEST PASSED' "$ram_out/run.log"))"
 
-echo "synth: $block (top $top), $jobs parallel abc jobs, logs in $out"
+echo "synth: $block (top $top, ${params:-default parameters}), $jobs parallel abc jobs, logs in $out"
 rm -f "$out"/abc_*
 start=$(date +%s)
 SYN_STEP=prepare timeout "$yosys_timeout" yosys -q -l "$out/yosys.log" -c syn/synth.tcl >/dev/null 2>&1 ||
