@@ -26,8 +26,18 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export MACRO_PLACE_HALO = 2 2
-
 export GDS_ALLOW_EMPTY = fake.*
+
+# Rows start 3 um from a macro, 1 um beyond its halo. With the platform's 2 um
+# a strip of rows was left beside a macro of il_ro_buf that no M5 strap
+# reached, and the power grid stopped (PDN-0179).
+export MACRO_ROWS_HALO_X = 3
+export MACRO_ROWS_HALO_Y = 3
+
+# The resizer puts buffers on wires above macros, up to 86 um from the nearest
+# row beside the 2048-word macro. Detailed placement may move a cell 100 um
+# instead of its default 27 um, so that it can legalize them (DPL-0036).
+export DETAIL_PLACEMENT_ARGS = -max_displacement 100
 
 # square die from syn/pnr_size.tcl, given to the flow after its synthesis
 export IL_UTILIZATION = 40
