@@ -60,10 +60,51 @@ proc worst {args} {
 }
 
 # design checks: unclocked registers, unconstrained endpoints, loops
+# A register loaded from rst alone (a reset delayed by one cycle) has no timed
+# path here, since paths from rst are false, so check_setup lists it as
+# unconstrained. Such end points are written apart and not counted.
+with_output_to_variable text {check_setup -verbose}
+set reset_port [get_full_name [get_ports rst]]
+set counted {}
+set reset_only {}
+set header ""
+foreach line [split [string trim $text] \n] {
+  if {[string match "Warning:*" $line]} {
+    if {$header ne "" && ![string match "*unconstrained endpoint*" $header]} {
+      lappend counted $header
+    }
+    set header $line
+    continue
+  }
+  set name [string trim $line]
+  if {[string match "*unconstrained endpoint*" $header] && $name ne ""} {
+    set starts {}
+    foreach start [get_fanin -to [get_pins $name] -flat -startpoints_only] {
+      lappend starts [get_full_name $start]
+    }
+    if {$starts eq [list $reset_port]} {
+      lappend reset_only $name
+      continue
+    }
+  }
+  if {$header ne ""} {
+    lappend counted $header
+    set header ""
+  }
+  lappend counted $line
+}
+if {$header ne "" && ![string match "*unconstrained endpoint*" $header]} {
+  lappend counted $header
+}
 set problems [open $out/timing_checks.txt w]
-puts $problems [string trim [with_output_to_variable text {check_setup -verbose}]]
+if {[llength $counted] > 0} {
+  puts $problems [join $counted \n]
+}
+foreach name $reset_only {
+  puts $problems "loaded from rst alone, timed in layout: $name"
+}
 close $problems
-puts $result "check_setup [llength [split [string trim $text] \n]]"
+puts $result "check_setup [llength $counted]"
 
 foreach {tag min_max} {setup max hold min} {
   set path_end [worst -path_delay $min_max]
