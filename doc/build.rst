@@ -370,39 +370,38 @@ block. The whole design is too large for one layout run on this machine, so
 each unit is laid out on its own, and a unit of more than 40,000 cells in
 ``make synth`` is laid out at a smaller size.
 
-At its default parameters a block is laid out from the netlist of ``make synth
-BLOCK=<block>``, which the flow takes as it is (``SYNTH_NETLIST_FILES``). The
+Every block is laid out from the netlist of ``make synth BLOCK=<block>`` at its
+layout size, which the flow takes as it is (``SYNTH_NETLIST_FILES``). The
 layout therefore holds the clock gates, tie cells and SRAM macros that ``make
-power`` measures. ``make pnr`` runs ``make synth`` first when the netlist is
-missing or a file it was made from has changed since (``sources.sha256``).
-``make synth`` takes no parameter overrides for a unit, so a unit at a smaller
-size is synthesized by the flow itself, with the slang front end and the array
-mapping of ``make synth``. Those netlists have no clock gates.
+power`` measures. A unit at a smaller size is synthesized with ``SYN_PARAMS``
+set to that size, into a folder named after the parameters. ``make pnr`` runs
+``make synth`` first when the netlist is missing or a file it was made from has
+changed since (``sources.sha256``).
 
 .. list-table::
    :header-rows: 1
 
    * - Block
      - Size
-     - Netlist
+     - Netlist folder
    * - il_ctl, il_out_fmt, il_esum, il_jet_find, il_eg_find, il_obj_sort
      - default parameters (full size)
-     - ``make synth BLOCK=<block>``
+     - ``build/syn/<block>``
    * - il_lnk_rx
      - ``ROWS=6 COLS=6``
-     - flow
+     - ``build/syn/il_lnk_rx_rows6_cols6``
    * - il_twr_cal
      - ``ROWS=6 COLS=6 HALO=2``
-     - flow
+     - ``build/syn/il_twr_cal_rows6_cols6_halo2``
    * - il_mon
      - ``ROWS=6 COLS=6 HALO=2 PLANES=2``
-     - flow
+     - ``build/syn/il_mon_rows6_cols6_halo2_planes2``
    * - il_ro_buf
      - ``ROWS=6 COLS=6 HALO=1 PIPE_DEPTH=512 DERAND_EVENTS=16``
-     - flow
+     - ``build/syn/il_ro_buf_rows6_cols6_halo1_pipe_depth512_derand_events16``
    * - reduced (``il_l1calo``)
      - ``rtl/build_formal.f``
-     - ``make synth BLOCK=reduced``
+     - ``build/syn/reduced``
 
 il_lnk_rx, il_twr_cal and il_mon take the parameters of the reduced build. The
 size of il_ro_buf is chosen so that its pipeline and derandomizer arrays stay
@@ -410,9 +409,13 @@ above 4,096 bits and are placed and routed as SRAM macros, with their halo and
 power grid. At the reduced geometry (``HALO=2``) a pipeline bank would hold 256
 rows of 16 bits, exactly 4,096, and stay in flip-flops. A halo of one tower
 gives 16 core towers and 64-bit rows, and the full pipeline depth and
-derandomizer then give 18 macros. ``PNR_PARAMS`` replaces the size of a unit
-(``PNR_PARAMS="ROWS=12 COLS=12 HALO=4"``, for example), and an empty value
-lays the unit out at its default parameters.
+derandomizer then give 11 macros in ``make synth``. The flow places them with
+a halo of 2 µm, keeps the standard cell rows 3 µm away and connects their M4
+power pins to the M5 straps of its power grid. ``PNR_PARAMS`` replaces the size
+of a unit (``PNR_PARAMS="ROWS=12 COLS=12 HALO=4"``, for example), and an empty
+value lays the unit out at its default parameters. ``PNR_STAGE`` stops a run
+after the floorplan, placement, clock tree or global routing, without the
+checks below.
 
 A block passes when every signal net is routed, the router reports no DRC
 violation, and neither setup nor hold slack is negative at the slow (WC) or

@@ -110,7 +110,7 @@ make pnr           # layout with the OpenROAD flow, of the reduced build or of o
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.7% (22.443 mW over 47.005 mW) on the whole design, missed; the SRAM macros take 8.5 mW in both tests (6.3 mW leakage), and without them the ratio is 36.1% (sources before the il_ctl load enable change) | `make power` |
 | synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | from X, with the test's 8-cycle reset and with a 1-cycle reset: 531 of 531 cycles after reset equal to the RTL, no unknown control output and no unknown data under its valid, passed; the replays from random start values did not finish (see the known issues) (netlist of commit 2546ac8, before the third power attempt and the il_ro_buf and il_mon resets) | `make gate` |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 700,726 cells, 208,500 µm² with 49 SRAM macros, worst setup slack +572.2 ps (il_out_fmt), no negative slack; 3,919 clock gates with 123,786 of 124,422 flip-flops behind one; every array above 4,096 bits in a macro (sources of commit 2546ac8, before the third power attempt) | `make synth` |
-| layout of a unit whole, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | il_ctl: 23,290 cells, 3,315 µm², 43.7% utilization, 23,227 of 23,227 nets routed, 0 DRC violations, setup +127.3 / +367.3 ps, hold +23.0 / +11.1 ps (WC / BC), 5,241 s, 9.6 GB peak, laid out from the flow's own synthesis without clock gates, before the flow took the `make synth` netlist; no other unit laid out | `make pnr BLOCK=il_ctl` |
+| layout of a unit from its `make synth` netlist, whole or past 40,000 cells at reduced size, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | il_ctl: 23,290 cells, 3,315 µm², 43.7% utilization, 23,227 of 23,227 nets routed, 0 DRC violations, setup +127.3 / +367.3 ps, hold +23.0 / +11.1 ps (WC / BC), 5,241 s, 9.6 GB peak, laid out from the flow's own synthesis without clock gates, before the flow took the `make synth` netlist; il_ro_buf at reduced size placed with its 11 SRAM macros, halos and power grid, not routed; no other unit laid out | `make pnr BLOCK=il_<unit>` |
 
 Per unit, from the same `make synth` run (flip-flops include the
 configuration banks in il_ctl and the link buffers in il_lnk_rx):
@@ -210,22 +210,25 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   a set mask bit writes its bit.
 - `make synth` reports a hold slack of −4.4 ps with an ideal clock before hold
   repair. Hold is checked again after layout.
-- Layout: the units below 40,000 cells are laid out from the `make synth`
-  netlist of the unit, with its clock gates (`make pnr BLOCK=il_<unit>`), and a
-  unit's port delays count from the clock at one of its registers, because the
-  other end of a unit port is a register on the same clock tree. None of the six
-  has finished with this flow yet. The second run of il_out_fmt (sources of
-  commit 2546ac8, 3 cores) placed the unit, built the clock tree with 485 hold
-  buffers, routed it globally without overflow and with no hold violation left,
-  and was in the second iteration of detailed routing with 2,981 violations
-  after 3 hours 20 minutes, beside other work, when it was stopped to free the
-  machine. The earlier il_ctl layout (passed at both corners) was made with the
-  flow's own synthesis, without clock gates. The large units (il_lnk_rx,
-  il_twr_cal, il_ro_buf, il_mon) are to be laid out at reduced sizes
-  synthesized by the flow, without clock gates (`doc/build.rst`, Layout), and
-  none has been run past array mapping, so the SRAM macros have not been placed
-  or routed in any layout. The reduced build whole needed more memory than the
-  machine has (21.6 GB in detailed routing).
+- Layout: every unit is laid out from the `make synth` netlist at its layout
+  size, with its clock gates (`make pnr BLOCK=il_<unit>`). The four units past
+  40,000 cells are synthesized at reduced sizes with `SYN_PARAMS`, and all four
+  passed `make synth` there, but il_twr_cal at the reduced build's parameters
+  still has 58,094 cells, and the requirement allows no smaller size. None of
+  the units has finished with this flow yet. il_ro_buf at its reduced size was
+  placed with its 11 SRAM macros, their halos and a connected power grid, but
+  not routed. il_out_fmt reached the second iteration of detailed routing with
+  2,981 violations after 3 hours 20 minutes before it was stopped. Its global
+  routing has no overflow even with 55% of every layer reserved, and a die of
+  102 µm with pins on two layers an edge instead of 151 µm changed neither the
+  congestion nor the local cell density, so the die and the pins are not the
+  cause. The likely cause, the placement density (median occupied 5 µm tile
+  58% full, one in ten above 70% after the clock tree), has not been tested in
+  detailed routing. A placement with `PLACE_DENSITY=0.45` brought the fullest
+  tile from 70% to 54% before the clock tree and was not routed. The earlier
+  il_ctl layout (passed at both corners) was made with the flow's own
+  synthesis, without clock gates. The reduced build whole needed more memory
+  than the machine has (21.6 GB in detailed routing).
 - `make gate` on the netlist of commit 2546ac8 passed both replays from X
   (531 cycles after reset each, no unknown output, no difference from the
   RTL), so the start-up X of `window_et` no longer reaches `obj_data`. Its
