@@ -47,6 +47,9 @@ export PLACE_DENSITY ?= 0.60
 
 # routing capacity and overflow, any violation left still fails syn/pnr.sh
 export PRE_GLOBAL_ROUTE_TCL = $(IL_SYN_DIR)/pnr_route.tcl
+
+# hold repair without the flow's buffer limit, see syn/pnr_hold.tcl
+export PRE_CTS_TCL = $(IL_SYN_DIR)/pnr_hold.tcl
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 \
                            -verbose -allow_congestion
 

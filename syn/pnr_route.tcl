@@ -1,3 +1,5 @@
+source [file join [file dirname [info script]] pnr_hold.tcl]
+
 # The platform reserves 25% of every routing layer for the detailed router.
 # The reduced build then overflows next to the link input pins, so global
 # routing is given 10%, the value the router proposes for this design.
