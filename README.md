@@ -110,48 +110,38 @@ make pnr           # layout with the OpenROAD flow, of the reduced build or of o
 | CI disk peak, `make ci` on a fresh clone with 2 simulation jobs and 1 proof job | fits the free disk that `.ci/run` checks for (5 GiB) | 1.25 GiB in the repository, 0.65 GiB of it compiler cache (10.3 GiB before the mutant copies, passed test builds and proof models were deleted once read) | `make ci` |
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.7% (22.443 mW over 47.005 mW) on the whole design, missed; the SRAM macros take 8.5 mW in both tests (6.3 mW leakage), and without them the ratio is 36.1% (sources before the il_ctl load enable change) | `make power` |
 | synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | from X, with the test's 8-cycle reset and with a 1-cycle reset: 531 of 531 cycles after reset equal to the RTL, no unknown control output and no unknown data under its valid, passed; the replays from random start values did not finish (see the known issues) (netlist of commit 2546ac8, before the third power attempt and the il_ro_buf and il_mon resets) | `make gate` |
-| full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 700,726 cells, 208,500 µm² with 49 SRAM macros, worst setup slack +572.2 ps (il_out_fmt), no negative slack; 3,919 clock gates with 123,786 of 124,422 flip-flops behind one; every array above 4,096 bits in a macro (sources of commit 2546ac8, before the third power attempt) | `make synth` |
+| full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 714,374 cells, 210,283 µm² with 42 SRAM macros, worst setup slack +629.9 ps (il_out_fmt), no negative slack; 4,546 clock gates with 124,015 of 124,723 flip-flops behind one; every array above 4,096 bits in a macro (sources of commit 9653ce7, the third power attempt; the run failed on one end point fed by `rst` alone, which is now counted apart, see below) | `make synth` |
 | layout of a unit from its `make synth` netlist, whole or past 40,000 cells at reduced size, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | il_ctl: 23,290 cells, 3,315 µm², 43.7% utilization, 23,227 of 23,227 nets routed, 0 DRC violations, setup +127.3 / +367.3 ps, hold +23.0 / +11.1 ps (WC / BC), 5,241 s, 9.6 GB peak, laid out from the flow's own synthesis without clock gates, before the flow took the `make synth` netlist; il_ro_buf at reduced size placed with its 11 SRAM macros, halos and power grid, not routed; no other unit laid out | `make pnr BLOCK=il_<unit>` |
 
 Per unit, from the same `make synth` run (flip-flops include the
 configuration banks in il_ctl and the link buffers in il_lnk_rx):
 
-| Unit | Cells | Area (µm²) | Flip-flops | Clock gates | Worst slack (ps) |
-|---|---|---|---|---|---|
-| il_lnk_rx | 91,213 | 18,818 | 34,729 | 1,265 | +1,396.1 |
-| il_twr_cal | 218,602 | 26,447 | 13,283 | 292 | +1,346.8 |
-| il_eg_find | 40,180 | 5,515 | 5,579 | 271 | +1,829.3 |
-| il_jet_find | 20,099 | 2,923 | 2,645 | 160 | +1,591.4 |
-| il_esum | 19,598 | 2,345 | 673 | 15 | +1,210.2 |
-| il_obj_sort | 42,846 | 5,531 | 4,641 | 18 | +1,615.1 |
-| il_out_fmt | 18,034 | 3,318 | 5,239 | 47 | +572.2 |
-| il_ro_buf | 127,949 | 124,019 | 34,196 | 197 | +1,091.1 |
-| il_mon | 112,500 | 17,523 | 19,299 | 1,572 | +704.0 |
-| il_ctl | 9,705 | 2,061 | 4,138 | 82 | +878.1 |
+| Unit | Cells | Area (µm²) | Flip-flops | Clock gates | Flip-flops behind a gate | Worst slack (ps) |
+|---|---|---|---|---|---|---|
+| il_lnk_rx | 92,350 | 19,025 | 35,161 | 1,273 | 34,754 | +1,393.6 |
+| il_twr_cal | 215,977 | 26,131 | 13,283 | 327 | 13,269 | +1,356.6 |
+| il_eg_find | 40,110 | 5,515 | 5,579 | 271 | 5,567 | +1,827.8 |
+| il_jet_find | 20,565 | 2,959 | 2,645 | 160 | 2,638 | +1,679.8 |
+| il_esum | 21,063 | 2,475 | 746 | 15 | 738 | +1,275.4 |
+| il_obj_sort | 43,806 | 5,565 | 4,649 | 176 | 4,584 | +1,612.1 |
+| il_out_fmt | 22,767 | 3,765 | 5,241 | 188 | 5,208 | +629.9 |
+| il_ro_buf | 134,251 | 125,088 | 33,980 | 466 | 33,897 | +1,077.4 |
+| il_mon | 113,746 | 17,699 | 19,301 | 1,588 | 19,250 | +709.5 |
+| il_ctl | 9,739 | 2,062 | 4,138 | 82 | 4,110 | +899.7 |
 
-The il_ro_buf area holds its 45 SRAM macros (pipeline and derandomizer) and
-the il_mon area the four register files of the spy buffer. The run took 94
-minutes of Yosys (3.3 GB peak) and 144 s of OpenSTA on the loaded shared
-machine. The worst path at the ports has +1,528.0 ps.
-
-The third power attempt came after this run, and no whole-design synthesis has
-been made of it. Standing alone with the chip's port delays on every port,
-`make synth BLOCK=il_<unit>` gives on the current sources:
-
-| Unit | Cells | Flip-flops | Clock gates | Flip-flops behind a gate | Worst slack (ps) |
-|---|---|---|---|---|---|
-| il_lnk_rx | 91,789 | 35,161 | 1,273 | 34,754 | +307.7 |
-| il_esum | 19,639 | 746 | 15 | 738 | +283.9 |
-| il_jet_find | 19,174 | 2,645 | 160 | 2,638 | +670.9 |
-| il_obj_sort | 43,526 | 4,649 | 176 | 4,584 | +647.8 |
-| il_out_fmt | 23,079 | 5,241 | 188 | 5,208 | +623.4 |
-| il_ro_buf | 129,462 | 33,979 | 465 | 33,915 | +97.2 |
-| il_mon | 111,993 | 19,301 | 1,588 | 19,250 | +151.4 |
-
-il_ro_buf there has 38 macros, the pipeline side words in one
-`fakeram7_2048x39`, and its worst path runs from port to port. The il_ro_buf
-and il_mon figures are from before the resets of their registers read behind
-a flag, and il_twr_cal has no figure on its current sources.
+The il_ro_buf area holds its 38 SRAM macros (32 pipeline code macros, the
+pipeline side words in one `fakeram7_2048x39`, and the derandomizer) and the
+il_mon area the four register files of the spy buffer. The run took 93
+minutes of Yosys (3.4 GB peak) and 215 s of OpenSTA on the loaded shared
+machine, and the worst path at the ports has +1,529.4 ps. It failed only on
+OpenSTA `check_setup`, which listed `pre_reload` of `il_ro_buf_accept` as an
+unconstrained end point, because its only start point is `rst`, whose paths
+are left to layout. Such end points are now counted apart (`syn/README.rst`,
+Synthesis), and OpenSTA with the changed script on the same netlist gives no
+`check_setup` problem and one end point fed by `rst` alone. The il_lnk_rx
+resets that came after this run give 92,233 cells and +308.2 ps for the unit
+alone (`make synth BLOCK=il_lnk_rx`, with the chip's port delays on every
+port).
 
 The readout run in `make test` is the same test at 10,000 crossings
 (`top/readout` 271 events and 500 records, `top/readout_full_occupancy` 228
