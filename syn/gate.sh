@@ -95,13 +95,21 @@ yosys -q -l "$out/cells.log" -p "$read_libs write_verilog -noattr $out/cells.v" 
   fail "cell models not written, see $out/cells.log"
 
 # every state variable of a cell model takes a random start value in a build with GATE_RANDOM_START
-awk '{ print }
-     /^  reg (\[[0-9]+:[0-9]+\] )?[A-Za-z_][A-Za-z_0-9]*;$/ {
-       name = $NF; sub(/;$/, "", name); states++
-       print "`ifdef GATE_RANDOM_START"
-       print "  initial `GATE_RANDOM_START.random_start(" name ");"
-       print "`endif"
+# One initial block per cell model holds all of its state, to keep the number of waiting threads low.
+awk '/^  reg (\[[0-9]+:[0-9]+\] )?[A-Za-z_][A-Za-z_0-9]*;$/ {
+       name = $NF; sub(/;$/, "", name); names[++count] = name; states++
      }
+     /^endmodule$/ && count > 0 {
+       print "`ifdef GATE_RANDOM_START"
+       print "  initial begin"
+       print "    @(`GATE_RANDOM_START.random_start);"
+       for (item = 1; item <= count; item++)
+         print "    " names[item] " = `GATE_RANDOM_START.start_value();"
+       print "  end"
+       print "`endif"
+       count = 0
+     }
+     { print }
      END { if (states == 0) exit 1 }' "$out/cells.v" >"$out/cells_start.v" ||
   fail "no state variable found in the cell models $out/cells.v"
 mv "$out/cells_start.v" "$out/cells.v"

@@ -21,8 +21,8 @@ module fakeram7_256x256 (
 
 `ifdef GATE_RANDOM_START
   initial begin
-    `GATE_RANDOM_START.random_start(rd_out);
     for (int word = 0; word < 256; word++) mem[word] = `GATE_RANDOM_START.start_value();
+    @(`GATE_RANDOM_START.random_start) rd_out = `GATE_RANDOM_START.start_value();
   end
 `endif
 
@@ -50,8 +50,8 @@ module fakeram7_256x34 (
 
 `ifdef GATE_RANDOM_START
   initial begin
-    `GATE_RANDOM_START.random_start(rd_out);
     for (int word = 0; word < 256; word++) mem[word] = `GATE_RANDOM_START.start_value();
+    @(`GATE_RANDOM_START.random_start) rd_out = `GATE_RANDOM_START.start_value();
   end
 `endif
 
@@ -79,8 +79,8 @@ module fakeram7_2048x39 (
 
 `ifdef GATE_RANDOM_START
   initial begin
-    `GATE_RANDOM_START.random_start(rd_out);
     for (int word = 0; word < 2048; word++) mem[word] = `GATE_RANDOM_START.start_value();
+    @(`GATE_RANDOM_START.random_start) rd_out = `GATE_RANDOM_START.start_value();
   end
 `endif
 
@@ -111,8 +111,8 @@ module fakeregfile_128x64 (
 
 `ifdef GATE_RANDOM_START
   initial begin
-    `GATE_RANDOM_START.random_start(rdata_out);
     for (int word = 0; word < 128; word++) mem[word] = `GATE_RANDOM_START.start_value();
+    @(`GATE_RANDOM_START.random_start) rdata_out = `GATE_RANDOM_START.start_value();
   end
 `endif
 

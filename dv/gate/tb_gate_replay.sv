@@ -67,10 +67,16 @@ module tb_gate_replay;
     for (int part = 0; part < 8; part++) start_value[part*32+:32] = $random(start_state);
   endfunction
 
-  task automatic random_start(output logic [255:0] value);
+  // The cell and macro models wait on this event. A delay inside an automatic task took hours
+  // on the full netlist, because vvp frees each task context by walking the list of live ones.
+  event random_start;
+
+`ifdef GATE_RANDOM_START
+  initial begin
     #(START_TIME);
-    value = start_value();
-  endtask
+    ->random_start;
+  end
+`endif
 
   il_l1calo dut (
       .clk          (clk),
