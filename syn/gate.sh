@@ -144,15 +144,20 @@ shortened=$(awk '$1 == "1" { n++ } END { print n + 0 }' "$out/reset1/vectors.txt
 
 # the netlist replays the inputs from X and from random start values, and checks its outputs
 sources=(rtl/il_pkg.sv dv/gate/tb_gate_replay.sv "$syn_out/netlist.v" "$out/cells.v" syn/sim_models.v)
-echo "gate: building the netlist replays"
-limited "$out/replay_build.log" "$build_timeout" iverilog -g2012 -o "$out/replay.vvp" \
-  -s tb_gate_replay "${sources[@]}" &
-x_build=$!
-limited "$out/random_build.log" "$build_timeout" iverilog -g2012 -o "$out/random.vvp" \
-  -DGATE_RANDOM_START=tb_gate_replay -s tb_gate_replay "${sources[@]}" &
-random_build=$!
-wait "$x_build" || fail "netlist replay build failed or timed out, see $out/replay_build.log"
-wait "$random_build" || fail "random-start replay build failed or timed out, see $out/random_build.log"
+echo "gate: building the netlist replays, $parallel at a time"
+builds=()
+for image in replay random; do
+  defines=()
+  [ "$image" = random ] && defines=(-DGATE_RANDOM_START=tb_gate_replay)
+  limited "$out/${image}_build.log" "$build_timeout" iverilog -g2012 -o "$out/$image.vvp" \
+    "${defines[@]}" -s tb_gate_replay "${sources[@]}" &
+  builds+=($!)
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
+    sleep 5
+  done
+done
+wait "${builds[0]}" || fail "netlist replay build failed or timed out, see $out/replay_build.log"
+wait "${builds[1]}" || fail "random-start replay build failed or timed out, see $out/random_build.log"
 
 # run name, vectors, start and simulation
 runs=(smoke reset1)
