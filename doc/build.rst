@@ -88,7 +88,8 @@ Targets
      - ``build/activity``
    * - ``make gate``
      - ``syn/gate.sh``: the smoke test recorded on the RTL and replayed on the
-       netlist of ``make synth`` in Icarus from X (``syn/README.rst``)
+       netlist of ``make synth`` in Icarus from X and from random start
+       values (``syn/README.rst``)
      - ``build/gate``
    * - ``make coverage``
      - the tests again, built with line, branch and cover-point coverage,

@@ -86,7 +86,7 @@ make coverage      # line, branch and cover-point coverage of the RTL
 make synth         # full-size synthesis and timing on ASAP7
 make power         # gate-level activity at 5% and full occupancy, OpenSTA power
 make activity      # power_low on the RTL, flip-flops loaded per cycle in il_lnk_rx and il_twr_cal
-make gate          # the netlist from X in Icarus, replaying the smoke test against the RTL
+make gate          # the netlist from X and from random start values in Icarus, replaying the smoke test against the RTL
 make pnr           # layout with the OpenROAD flow, of the reduced build or of one unit (BLOCK=il_<unit>)
 ```
 
@@ -108,7 +108,8 @@ make pnr           # layout with the OpenROAD flow, of the reduced build or of o
 | CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 1,600 s (26.7 minutes) with 4 proof and 4 simulation jobs, passed, with the compiler cache of an earlier run (lint 238 s, elab 212 s, test 768 s with 79 tests, coverage 3 s, mutants 828 s, formal 1,228 s with 27 tasks at their CI depths, 3,317 s of processor time); two cores not measured | `make ci` |
 | CI disk peak, `make ci` on a fresh clone with 2 simulation jobs and 1 proof job | fits the free disk that `.ci/run` checks for (5 GiB) | 1.25 GiB in the repository, 0.65 GiB of it compiler cache (10.3 GiB before the mutant copies, passed test builds and proof models were deleted once read) | `make ci` |
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.7% (22.443 mW over 47.005 mW) on the whole design, missed; the SRAM macros take 8.5 mW in both tests (6.3 mW leakage), and without them the ratio is 36.1% (sources before the il_ctl load enable change) | `make power` |
-| synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | from X, with the test's 8-cycle reset and with a 1-cycle reset: 531 of 531 cycles after reset equal to the RTL, no unknown control output and no unknown data under its valid, passed; the replays from random start values did not finish (see the known issues) (netlist of commit 2546ac8, before the third power attempt and the il_ro_buf and il_mon resets) | `make gate` |
+| synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | with the test's 8-cycle reset and with a 1-cycle reset: 531 of 531 cycles after reset equal to the RTL in both, no unknown control output and no unknown data under its valid, passed (netlist of the sources of commit 9653ce7, 714,374 cells) | `make gate` |
+| the same netlist from random start values of every flip-flop and macro word, seeds 1 and 2 | outputs equal to the RTL in every cycle after reset | with both resets and both seeds: 531 of 531 cycles after reset equal to the RTL in each of the four replays, passed; the whole target took 1,524 s with `GATE_PARALLEL=1` and the compiler cache of an earlier RTL build, at most 9.3 GB for an Icarus build and 4.3 GB for a replay | `make gate` |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 700,726 cells, 208,500 µm² with 49 SRAM macros, worst setup slack +572.2 ps (il_out_fmt), no negative slack; 3,919 clock gates with 123,786 of 124,422 flip-flops behind one; every array above 4,096 bits in a macro (sources of commit 2546ac8, before the third power attempt) | `make synth` |
 | layout of a unit whole, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | il_ctl: 23,290 cells, 3,315 µm², 43.7% utilization, 23,227 of 23,227 nets routed, 0 DRC violations, setup +127.3 / +367.3 ps, hold +23.0 / +11.1 ps (WC / BC), 5,241 s, 9.6 GB peak, laid out from the flow's own synthesis without clock gates, before the flow took the `make synth` netlist; no other unit laid out | `make pnr BLOCK=il_ctl` |
 
@@ -226,25 +227,24 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   none has been run past array mapping, so the SRAM macros have not been placed
   or routed in any layout. The reduced build whole needed more memory than the
   machine has (21.6 GB in detailed routing).
-- `make gate` on the netlist of commit 2546ac8 passed both replays from X
-  (531 cycles after reset each, no unknown output, no difference from the
-  RTL), so the start-up X of `window_et` no longer reaches `obj_data`. Its
-  replays from random start values ran far longer than those from X (about 5
-  minutes each, 4.5 GB): `random1` ran into the 7,200 s time-out of the
-  target, and the three others were stopped after 30 minutes, 20 minutes and
-  at their start to keep the machine within its memory beside a layout and
-  the CI run. The target therefore failed, and no replay from random start
-  values has a result yet. The registers left without a
-  reset are listed with their reasons in `syn/README.rst`. The synthesized
-  files of il_ro_buf and il_mon were read in full for them after that run,
-  which reset eight more register groups and added a reload of the il_ro_buf
-  window checks in the first cycle after reset. These changes and the third
-  power attempt have not been through `make synth` or `make gate`. il_lnk_rx
-  and il_ctl have not been read for the pattern, and il_lnk_rx has
-  `select_held`, `release_tag`, `release_buffer` and the new header registers
-  without a reset. A `SPY_DATA` read of a word not yet recorded returns the
-  start value of the spy register file, which the specification leaves
-  undefined.
+- `make gate` replays the `smoke` test only. The clock-gate latches get no
+  random start value, because they are open in the clock phase in which the
+  values are drawn and follow their enables. The first replays from random
+  start values (netlist of commit 2546ac8) did not finish, and `random1` ran
+  into the 7,200 s time-out. Every state variable of the cell models called a
+  testbench task that waited for the start time, and vvp frees the context of
+  such a task by walking the list of those still live, so the start alone
+  grew with the square of the number of flip-flops. The cell models now wait
+  on an event, and all six replays passed on the netlist of commit 9653ce7,
+  which holds the il_ro_buf and il_mon resets and the third power attempt.
+  Each Icarus build of the full netlist takes up to 9.3 GB, so beside other
+  work the target is run with `GATE_PARALLEL=1`, which builds and replays one
+  at a time. The registers left without a reset are listed with their reasons
+  in `syn/README.rst`. il_lnk_rx and il_ctl have not been read for the
+  pattern, and il_lnk_rx has `select_held`, `release_tag`, `release_buffer`
+  and the new header registers without a reset. A `SPY_DATA` read of a word
+  not yet recorded returns the start value of the spy register file, which
+  the specification leaves undefined.
 - The readout ordering proof (`ro_order`) is bounded. With every input free
   (`bmc`, 17 cycles; `small`, 18 cycles with a one-event derandomizer) it ends
   before any event with records is sent. Events with records are proved only in
