@@ -15,7 +15,7 @@ jobs=${GATE_JOBS:-2}
 build_timeout=${GATE_BUILD_TIMEOUT:-3600}
 sim_timeout=${GATE_SIM_TIMEOUT:-7200}
 memory_limit_gb=${GATE_MEMORY_GB:-16}
-parallel=${GATE_PARALLEL:-2}
+parallel=${GATE_PARALLEL:-1}
 seeds=(1 2)
 test_name=smoke
 
@@ -95,13 +95,21 @@ yosys -q -l "$out/cells.log" -p "$read_libs write_verilog -noattr $out/cells.v" 
   fail "cell models not written, see $out/cells.log"
 
 # every state variable of a cell model takes a random start value in a build with GATE_RANDOM_START
-awk '{ print }
-     /^  reg (\[[0-9]+:[0-9]+\] )?[A-Za-z_][A-Za-z_0-9]*;$/ {
-       name = $NF; sub(/;$/, "", name); states++
-       print "`ifdef GATE_RANDOM_START"
-       print "  initial `GATE_RANDOM_START.random_start(" name ");"
-       print "`endif"
+# One initial block per cell model holds all of its state, to keep the number of waiting threads low.
+awk '/^  reg (\[[0-9]+:[0-9]+\] )?[A-Za-z_][A-Za-z_0-9]*;$/ {
+       name = $NF; sub(/;$/, "", name); names[++count] = name; states++
      }
+     /^endmodule$/ && count > 0 {
+       print "`ifdef GATE_RANDOM_START"
+       print "  initial begin"
+       print "    @(`GATE_RANDOM_START.random_start);"
+       for (item = 1; item <= count; item++)
+         print "    " names[item] " = `GATE_RANDOM_START.start_value();"
+       print "  end"
+       print "`endif"
+       count = 0
+     }
+     { print }
      END { if (states == 0) exit 1 }' "$out/cells.v" >"$out/cells_start.v" ||
   fail "no state variable found in the cell models $out/cells.v"
 mv "$out/cells_start.v" "$out/cells.v"
@@ -136,15 +144,20 @@ shortened=$(awk '$1 == "1" { n++ } END { print n + 0 }' "$out/reset1/vectors.txt
 
 # the netlist replays the inputs from X and from random start values, and checks its outputs
 sources=(rtl/il_pkg.sv dv/gate/tb_gate_replay.sv "$syn_out/netlist.v" "$out/cells.v" syn/sim_models.v)
-echo "gate: building the netlist replays"
-limited "$out/replay_build.log" "$build_timeout" iverilog -g2012 -o "$out/replay.vvp" \
-  -s tb_gate_replay "${sources[@]}" &
-x_build=$!
-limited "$out/random_build.log" "$build_timeout" iverilog -g2012 -o "$out/random.vvp" \
-  -DGATE_RANDOM_START=tb_gate_replay -s tb_gate_replay "${sources[@]}" &
-random_build=$!
-wait "$x_build" || fail "netlist replay build failed or timed out, see $out/replay_build.log"
-wait "$random_build" || fail "random-start replay build failed or timed out, see $out/random_build.log"
+echo "gate: building the netlist replays, $parallel at a time"
+builds=()
+for image in replay random; do
+  defines=()
+  [ "$image" = random ] && defines=(-DGATE_RANDOM_START=tb_gate_replay)
+  limited "$out/${image}_build.log" "$build_timeout" iverilog -g2012 -o "$out/$image.vvp" \
+    "${defines[@]}" -s tb_gate_replay "${sources[@]}" &
+  builds+=($!)
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
+    sleep 5
+  done
+done
+wait "${builds[0]}" || fail "netlist replay build failed or timed out, see $out/replay_build.log"
+wait "${builds[1]}" || fail "random-start replay build failed or timed out, see $out/random_build.log"
 
 # run name, vectors, start and simulation
 runs=(smoke reset1)

@@ -86,7 +86,7 @@ make coverage      # line, branch and cover-point coverage of the RTL
 make synth         # full-size synthesis and timing on ASAP7
 make power         # gate-level activity at 5% and full occupancy, OpenSTA power
 make activity      # power_low on the RTL, flip-flops loaded per cycle in il_lnk_rx and il_twr_cal
-make gate          # the netlist from X in Icarus, replaying the smoke test against the RTL
+make gate          # the netlist from X and from random start values in Icarus, replaying the smoke test against the RTL
 make pnr           # layout with the OpenROAD flow, of the reduced build or of one unit (BLOCK=il_<unit>)
 ```
 
@@ -109,7 +109,8 @@ make pnr           # layout with the OpenROAD flow, of the reduced build or of o
 | CI wall time, the same on 2 cores (`taskset`) | 90 minutes | 5,185 s (86.4 minutes), passed, with `taskset -c 6,7` on the shared machine while other work ran (load average 8 to 22 on eight cores), with an empty compiler cache, 1 proof and 2 simulation jobs: lint 379 s, elab 366 s, test 3,062 s with 79 tests, coverage 4 s, mutants 2,117 s, formal 4,438 s with 27 tasks at their CI depths. Processor time 9,973 s in all (lint 80 s, elab 74 s, test 3,973 s, coverage 3 s, mutants 2,968 s, formal 2,871 s) | `make ci` |
 | CI disk peak, `make ci` on a fresh clone with 2 simulation jobs and 1 proof job | fits the free disk that `.ci/run` checks for (5 GiB) | 1.25 GiB in the repository, 0.65 GiB of it compiler cache (10.3 GiB before the mutant copies, passed test builds and proof models were deleted once read) | `make ci` |
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.7% (22.443 mW over 47.005 mW) on the whole design, missed; the SRAM macros take 8.5 mW in both tests (6.3 mW leakage), and without them the ratio is 36.1% (sources before the il_ctl load enable change) | `make power` |
-| synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | from X, with the test's 8-cycle reset and with a 1-cycle reset: 531 of 531 cycles after reset equal to the RTL, no unknown control output and no unknown data under its valid, passed; the replays from random start values did not finish (see the known issues) (netlist of commit 2546ac8, before the third power attempt and the il_ro_buf and il_mon resets) | `make gate` |
+| synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | with the test's 8-cycle reset and with a 1-cycle reset: 531 of 531 cycles after reset equal to the RTL in both, no unknown control output and no unknown data under its valid, passed (netlist of the sources of commit 9653ce7, 714,374 cells) | `make gate` |
+| the same netlist from random start values of every flip-flop and macro word, seeds 1 and 2 | outputs equal to the RTL in every cycle after reset | with both resets and both seeds: 531 of 531 cycles after reset equal to the RTL in each of the four replays, passed; the whole target took 1,524 s with `GATE_PARALLEL=1` and the compiler cache of an earlier RTL build, at most 9.3 GB for an Icarus build and 4.3 GB for a replay | `make gate` |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 714,374 cells, 210,283 µm² with 42 SRAM macros, worst setup slack +629.9 ps (il_out_fmt), no negative slack; 4,546 clock gates with 124,015 of 124,723 flip-flops behind one; every array above 4,096 bits in a macro (sources of commit 9653ce7, the third power attempt; the run failed on one end point fed by `rst` alone, which is now counted apart, see below) | `make synth` |
 | layout of a unit from its `make synth` netlist, whole or past 40,000 cells at reduced size, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | il_ctl: 23,290 cells, 3,315 µm², 43.7% utilization, 23,227 of 23,227 nets routed, 0 DRC violations, setup +127.3 / +367.3 ps, hold +23.0 / +11.1 ps (WC / BC), 5,241 s, 9.6 GB peak, laid out from the flow's own synthesis without clock gates, before the flow took the `make synth` netlist; il_ro_buf at reduced size placed with its 11 SRAM macros, halos and power grid, not routed; no other unit laid out | `make pnr BLOCK=il_<unit>` |
 
@@ -220,29 +221,27 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   il_ctl layout (passed at both corners) was made with the flow's own
   synthesis, without clock gates. The reduced build whole needed more memory
   than the machine has (21.6 GB in detailed routing).
-- `make gate` on the netlist of commit 2546ac8 passed both replays from X
-  (531 cycles after reset each, no unknown output, no difference from the
-  RTL), so the start-up X of `window_et` no longer reaches `obj_data`. Its
-  replays from random start values ran far longer than those from X (about 5
-  minutes each, 4.5 GB): `random1` ran into the 7,200 s time-out of the
-  target, and the three others were stopped after 30 minutes, 20 minutes and
-  at their start to keep the machine within its memory beside a layout and
-  the CI run. The target therefore failed, and no replay from random start
-  values has a result yet. The registers left without a
-  reset are listed with their reasons in `syn/README.rst`. The synthesized
-  files of il_ro_buf and il_mon were read in full for them after that run,
-  which reset eight more register groups and added a reload of the il_ro_buf
-  window checks in the first cycle after reset. These changes and the third
-  power attempt have not been through `make synth` or `make gate`. il_lnk_rx
-  was read in full later, and its header registers, header crossing check,
-  window buffer index and read buffer index are now reset as well. With them
-  `make synth BLOCK=il_lnk_rx` gives 92,233 cells, 1,273 clock gates, 34,754
-  of 35,161 flip-flops behind a gate and a worst slack of +308.2 ps, and they
-  have not been through `make gate`. Its tower data and release tag stay
-  without a reset, for the reasons in `syn/README.rst`. Every register of
-  il_ctl has a reset. A `SPY_DATA` read of a word not yet recorded returns
-  the start value of the spy register file, which the specification leaves
-  undefined.
+- `make gate` replays the `smoke` test only. The clock-gate latches get no
+  random start value, because they are open in the clock phase in which the
+  values are drawn and follow their enables. The first replays from random
+  start values (netlist of commit 2546ac8) did not finish, and `random1` ran
+  into the 7,200 s time-out. Every state variable of the cell models called a
+  testbench task that waited for the start time, and vvp frees the context of
+  such a task by walking the list of those still live, so the start alone
+  grew with the square of the number of flip-flops. The cell models now wait
+  on an event, and all six replays passed on the netlist of commit 9653ce7,
+  which holds the il_ro_buf and il_mon resets and the third power attempt.
+  Each Icarus build of the full netlist takes up to 9.3 GB, so the target
+  builds and replays one at a time unless `GATE_PARALLEL` is raised. The registers left without a reset are listed with their reasons
+  in `syn/README.rst`. il_lnk_rx was read for the pattern after that netlist,
+  and its header registers, header crossing check, window buffer index and
+  read buffer index are now reset (`make synth BLOCK=il_lnk_rx` gives 92,233
+  cells, 1,273 clock gates and +308.2 ps with them). These resets have not
+  been through `make gate`, and that its tower data and release tag need no
+  reset rests on their logic being only AND, OR and multiplexers, which has
+  not been checked by a replay from X. Every register of il_ctl has a reset.
+  A `SPY_DATA` read of a word not yet recorded returns the start value of the
+  spy register file, which the specification leaves undefined.
 - The readout ordering proof (`ro_order`) is bounded. With every input free
   (`bmc`, 17 cycles; `small`, 18 cycles with a one-event derandomizer) it ends
   before any event with records is sent. Events with records are proved only in
