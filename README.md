@@ -227,21 +227,22 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   start values (netlist of commit 2546ac8) did not finish, and `random1` ran
   into the 7,200 s time-out. Every state variable of the cell models called a
   testbench task that waited for the start time, and vvp frees the context of
-  such a task by walking the list of those still live, so the start alone
-  grew with the square of the number of flip-flops. The cell models now wait
-  on an event, and all six replays passed on the netlist of commit 9653ce7,
-  which holds the il_ro_buf and il_mon resets and the third power attempt.
-  Each Icarus build of the full netlist takes up to 9.3 GB, so the target
-  builds and replays one at a time unless `GATE_PARALLEL` is raised. The registers left without a reset are listed with their reasons
-  in `syn/README.rst`. il_lnk_rx was read for the pattern after that netlist,
-  and its header registers, header crossing check, window buffer index and
-  read buffer index are now reset (`make synth BLOCK=il_lnk_rx` gives 92,233
-  cells, 1,273 clock gates and +308.2 ps with them). These resets have not
-  been through `make gate`, and that its tower data and release tag need no
-  reset rests on their logic being only AND, OR and multiplexers, which has
-  not been checked by a replay from X. Every register of il_ctl has a reset.
-  A `SPY_DATA` read of a word not yet recorded returns the start value of the
-  spy register file, which the specification leaves undefined.
+  such a task by walking the list of those still live, so the start alone grew
+  with the square of the number of flip-flops. The cell models now wait on an
+  event, and all six replays passed on the netlist of commit 9653ce7, which
+  holds the il_ro_buf and il_mon resets and the third power attempt. Each
+  Icarus build of the full netlist takes up to 9.3 GB, so the target builds
+  and replays one at a time unless `GATE_PARALLEL` is raised. The registers
+  left without a reset are listed with their reasons in `syn/README.rst`.
+  il_lnk_rx was read for the pattern after that netlist, and its header
+  registers, header crossing check, window buffer index and read buffer index
+  are now reset (`make synth BLOCK=il_lnk_rx` gives 92,233 cells, 1,273 clock
+  gates and +308.2 ps with them). These resets have not been through `make
+  gate`, and that its tower data and release tag need no reset rests on their
+  logic being only AND, OR and multiplexers, which has not been checked by a
+  replay from X. Every register of il_ctl has a reset. A `SPY_DATA` read of a
+  word not yet recorded returns the start value of the spy register file,
+  which the specification leaves undefined.
 - The readout ordering proof (`ro_order`) is bounded. With every input free
   (`bmc`, 17 cycles; `small`, 18 cycles with a one-event derandomizer) it ends
   before any event with records is sent. Events with records are proved only in
