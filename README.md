@@ -108,7 +108,7 @@ make pnr           # layout with the OpenROAD flow, of the reduced build or of o
 | CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 1,600 s (26.7 minutes) with 4 proof and 4 simulation jobs, passed, with the compiler cache of an earlier run, on the sources before the present job counts and the bitwuzla engine of `mon` `hot` (lint 238 s, elab 212 s, test 768 s with 79 tests, coverage 3 s, mutants 828 s, formal 1,228 s with 27 tasks at their CI depths, 3,317 s of processor time); not measured since | `make ci` |
 | CI wall time, the same on 2 cores (`taskset`) | 90 minutes | 5,185 s (86.4 minutes), passed, with `taskset -c 6,7` on the shared machine while other work ran (load average 8 to 22 on eight cores), with an empty compiler cache, 1 proof and 2 simulation jobs: lint 379 s, elab 366 s, test 3,062 s with 79 tests, coverage 4 s, mutants 2,117 s, formal 4,438 s with 27 tasks at their CI depths. Processor time 9,973 s in all (lint 80 s, elab 74 s, test 3,973 s, coverage 3 s, mutants 2,968 s, formal 2,871 s) | `make ci` |
 | CI disk peak, `make ci` on a fresh clone with 2 simulation jobs and 1 proof job | fits the free disk that `.ci/run` checks for (5 GiB) | 1.25 GiB in the repository, 0.65 GiB of it compiler cache (10.3 GiB before the mutant copies, passed test builds and proof models were deleted once read) | `make ci` |
-| power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 47.7% (22.443 mW over 47.005 mW) on the whole design, missed; the SRAM macros take 8.5 mW in both tests (6.3 mW leakage), and without them the ratio is 36.1% (sources before the il_ctl load enable change) | `make power` |
+| power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 39.2% (17.762 mW over 45.325 mW) on the whole design, passed, 1,800 cycles of each test compared with the RTL without a mismatch; the 42 SRAM macros take 6.85 and 7.61 mW (5.41 mW leakage in both), netlist of commit 9653ce7, run time 1 h 46 min, 9.0 GB peak | `make power` |
 | synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | with the test's 8-cycle reset and with a 1-cycle reset: 531 of 531 cycles after reset equal to the RTL in both, no unknown control output and no unknown data under its valid, passed (netlist of the sources of commit 9653ce7, 714,374 cells) | `make gate` |
 | the same netlist from random start values of every flip-flop and macro word, seeds 1 and 2 | outputs equal to the RTL in every cycle after reset | with both resets and both seeds: 531 of 531 cycles after reset equal to the RTL in each of the four replays, passed; the whole target took 1,524 s with `GATE_PARALLEL=1` and the compiler cache of an earlier RTL build, at most 9.3 GB for an Icarus build and 4.3 GB for a replay | `make gate` |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 714,374 cells, 210,283 µm² with 42 SRAM macros, worst setup slack +629.9 ps (il_out_fmt), no negative slack; 4,546 clock gates with 124,015 of 124,723 flip-flops behind one; every array above 4,096 bits in a macro (sources of commit 9653ce7, the third power attempt; the run failed on one end point fed by `rst` alone, which is now counted apart, see below) | `make synth` |
@@ -155,31 +155,14 @@ Each line is a feature not yet built, a target not yet met or measured, or a
 check that does not yet pass. Tests that fail are listed with their reasons in
 `dv/known_failures.txt`.
 
-- Power misses its limit. The last whole-design figure is 47.7% against 40%
-  (`make power`, 22.443 mW at 5% non-quiet towers over 47.005 mW at full
-  occupancy, sources before the il_ctl load enable change), the second attempt
-  at the ratio. On the netlist of commit 4db2c70 the 5% test drew 22.643 mW,
-  and its largest parts were the SRAM macros of il_ro_buf (6.19 mW of leakage)
-  and the dynamic power of il_lnk_rx (3.34 mW), il_ro_buf (3.04 mW), il_twr_cal
-  (1.90 mW), il_obj_sort (1.74 mW) and il_mon (1.32 mW) (`syn/README.rst`,
-  Power). The third attempt is in the RTL and has not been measured by `make
-  power`. It holds still what these units clocked in every cycle at low
-  occupancy (`doc/interface.rst`, Power): the pipeline writes only the code
-  words of 16 towers that hold a nonzero tower and keeps its side words in one
-  `fakeram7_2048x39`, so the chip has 42 macros instead of 49; the link
-  receivers keep headers out of the input word and run the CRC over the
-  payload part only; the calibration loads its live flags in groups; the sort
-  entries, output words, esum factors, kept jet super-towers and hot-tower
-  counts load only with new or held nonzero data. Counted, not measured: the
-  macros draw 0.90 mW less leakage in both tests, the pipeline writes 12.7
-  macro words a crossing at 5% instead of 20 (0.79 mW at 2.69 pJ an access),
-  and the flip-flops loaded per cycle at 5% fall from 1,567 to 1,170 in
-  il_lnk_rx and from 1,052 to 710 in il_twr_cal (`make activity`), from 2,521
-  to 313 in il_obj_sort and from 477 to 180 in il_out_fmt (unit streams of 5%
-  candidates, `doc/obj_sort.rst`). The changes add clock gates that are each
-  clocked in every cycle (158 in il_obj_sort, 141 in il_out_fmt, 268 in
-  il_ro_buf). The review of the pipeline change found that it alone leaves the
-  ratio near 44% (`doc/design_review.rst`, P1).
+- Power meets its limit with little margin: 39.2% against 40% (`make power`,
+  netlist of commit 9653ce7). The SRAM macro leakage (5.41 mW) is in both
+  tests and is 30% of the 5% figure, so the ratio depends on the placeholder
+  Liberty figures of the platform's fakeram macros, which give every macro
+  the same leakage whatever its size. At 5% the largest parts are il_ro_buf
+  (7.31 mW, 5.30 mW of it leakage), il_lnk_rx (2.29 mW), il_mon (2.18 mW) and
+  il_twr_cal (1.81 mW) (`syn/README.rst`, Power). The il_lnk_rx resets added
+  after that netlist have not been through `make power`.
 - Some registers still have no usable load enable and so no clock gate: small
   groups in il_mon, 64 flip-flops of il_ro_buf in groups below eight (sequencer
   states, row and crossing counters, and the output queue head, which synthesis
