@@ -112,7 +112,7 @@ make pnr           # layout with the OpenROAD flow, of the reduced build or of o
 | synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | with the test's 8-cycle reset and with a 1-cycle reset: 531 of 531 cycles after reset equal to the RTL in both, no unknown control output and no unknown data under its valid, passed (netlist of the sources of commit 9653ce7, 714,374 cells) | `make gate` |
 | the same netlist from random start values of every flip-flop and macro word, seeds 1 and 2 | outputs equal to the RTL in every cycle after reset | with both resets and both seeds: 531 of 531 cycles after reset equal to the RTL in each of the four replays, passed; the whole target took 1,524 s with `GATE_PARALLEL=1` and the compiler cache of an earlier RTL build, at most 9.3 GB for an Icarus build and 4.3 GB for a replay | `make gate` |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | 714,374 cells, 210,283 µm² with 42 SRAM macros, worst setup slack +629.9 ps (il_out_fmt), no negative slack; 4,546 clock gates with 124,015 of 124,723 flip-flops behind one; every array above 4,096 bits in a macro (sources of commit 9653ce7, the third power attempt; the run failed on one end point fed by `rst` alone, which is now counted apart, see below) | `make synth` |
-| layout of a unit from its `make synth` netlist, whole or past 40,000 cells at reduced size, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | il_ctl: 23,290 cells, 3,315 µm², 43.7% utilization, 23,227 of 23,227 nets routed, 0 DRC violations, setup +127.3 / +367.3 ps, hold +23.0 / +11.1 ps (WC / BC), 5,241 s, 9.6 GB peak, laid out from the flow's own synthesis without clock gates, before the flow took the `make synth` netlist; il_ro_buf at reduced size placed with its 11 SRAM macros, halos and power grid, not routed; no other unit laid out | `make pnr BLOCK=il_<unit>` |
+| layout of a unit from its `make synth` netlist, whole or past 40,000 cells at reduced size, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | il_ctl from its `make synth` netlist (sources of commit 9653ce7): the first run stopped in clock tree synthesis at the flow's limit of 20% new hold buffers (RSZ-0060, 2,838 inserted); the second, with that limit raised (`syn/pnr_hold.tcl`), inserted 7,918 hold buffers after the clock tree and 237 after global routing, routed globally, and was in the third iteration of detailed routing with 970 violations left after the second (3 cores, about 7.8 GB) when these figures were taken; the earlier passing il_ctl layout was made from the flow's own synthesis without clock gates; il_ro_buf at reduced size placed with its 11 SRAM macros, halos and power grid, not routed; no other unit laid out | `make pnr BLOCK=il_<unit>` |
 
 Per unit, from the same `make synth` run (flip-flops include the
 configuration banks in il_ctl and the link buffers in il_lnk_rx):
@@ -202,8 +202,16 @@ check that does not yet pass. Tests that fail are listed with their reasons in
   detailed routing. A placement with `PLACE_DENSITY=0.45` brought the fullest
   tile from 70% to 54% before the clock tree and was not routed. The earlier
   il_ctl layout (passed at both corners) was made with the flow's own
-  synthesis, without clock gates. The reduced build whole needed more memory
-  than the machine has (21.6 GB in detailed routing).
+  synthesis, without clock gates. From its `make synth` netlist il_ctl needs a
+  hold buffer or two on each of its 2,655 outputs that come straight from the
+  configuration banks, because every unit output must hold for 100 ps, which
+  took 7,918 buffers (22.9% more cell area) and a raised buffer limit. Its
+  second run was still in detailed routing (970 violations after the second
+  iteration) when these figures were taken. The unit port budget (100 ps
+  minimum input delay, 100 ps hold time at every output) is that of the chip's
+  board and has not been derived from the registers that meet at a unit port.
+  The reduced build whole needed more memory than the machine has (21.6 GB in
+  detailed routing).
 - `make gate` replays the `smoke` test only. The clock-gate latches get no
   random start value, because they are open in the clock phase in which the
   values are drawn and follow their enables. The first replays from random
