@@ -106,7 +106,7 @@ make pnr           # layout with the OpenROAD flow, of the reduced build or of o
 | RTL coverage, all tests | 90% of lines and branches, every cover point | 98.1% of lines (2,533 of 2,583), 98.7% of branches (1,060 of 1,074), 31 of 31 cover points hit, from the 78 simulation tests of the CI run | `make ci` (coverage phase) |
 | mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 24 killed (M03 at seed 1), 5 proved equivalent by eqy, M09 waived (M03 keeps its waiver, because seeds 2, 3, 5 and 6 do not kill it) | `make mutants` |
 | CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 1,600 s (26.7 minutes) with 4 proof and 4 simulation jobs, passed, with the compiler cache of an earlier run, on the sources before the present job counts and the bitwuzla engine of `mon` `hot` (lint 238 s, elab 212 s, test 768 s with 79 tests, coverage 3 s, mutants 828 s, formal 1,228 s with 27 tasks at their CI depths, 3,317 s of processor time); not measured since | `make ci` |
-| CI wall time, the same on 2 cores (`taskset`) | 90 minutes | 5,185 s (86.4 minutes), passed, with `taskset -c 6,7` on the shared machine while other work ran (load average 8 to 22 on eight cores), with an empty compiler cache, 1 proof and 2 simulation jobs: lint 379 s, elab 366 s, test 3,062 s with 79 tests, coverage 4 s, mutants 2,117 s, formal 4,438 s with 27 tasks at their CI depths. Processor time 9,973 s in all (lint 80 s, elab 74 s, test 3,973 s, coverage 3 s, mutants 2,968 s, formal 2,871 s) | `make ci` |
+| CI wall time, the same on 2 cores (`taskset`) | 90 minutes | on the final sources (commit 87617ef, 89 tests): 5,519 s (92.0 minutes), passed, missed by 2 minutes, with `taskset -c 0,1` while a layout and `make power` ran on the other six cores, empty compiler cache, 1 proof and 2 simulation jobs: lint 735 s, elab 664 s, test 2,488 s with 89 tests, coverage 4 s, mutants 1,772 s, formal 5,518 s with 27 tasks at their CI depths; processor time 9,764 s (formal 2,613 s, test 4,236 s, mutants 2,747 s). Best figure 5,185 s (86.4 minutes) on commit c61aaeb with 79 tests | `make ci` |
 | CI disk peak, `make ci` on a fresh clone with 2 simulation jobs and 1 proof job | fits the free disk that `.ci/run` checks for (5 GiB) | 1.25 GiB in the repository, 0.65 GiB of it compiler cache (10.3 GiB before the mutant copies, passed test builds and proof models were deleted once read) | `make ci` |
 | power at 5% non-quiet towers over power at full occupancy, OpenSTA, slow corner, 200-crossing gate-level simulations | at most 40% | 39.2% (17.762 mW over 45.325 mW) on the whole design, passed, 1,800 cycles of each test compared with the RTL without a mismatch; the 42 SRAM macros take 6.85 and 7.61 mW (5.41 mW leakage in both), netlist of commit 9653ce7, run time 1 h 46 min, 9.0 GB peak | `make power` |
 | synthesized netlist from X in Icarus, `smoke` replayed against the RTL | every control output known after reset, one top-level test passed | with the test's 8-cycle reset and with a 1-cycle reset: 531 of 531 cycles after reset equal to the RTL in both, no unknown control output and no unknown data under its valid, passed (netlist of the sources of commit 9653ce7, 714,374 cells) | `make gate` |
@@ -377,16 +377,16 @@ check that does not yet pass. Tests that fail are listed with their reasons in
 - Gap-free sending inside a readout event rests on a 12-beat output queue
   margin in il_ro_buf_zs, not on construction. The specification does not
   require it.
-- CI time: `.ci/run` on two cores passed in 5,185 s, within the 90-minute
-  target, but it was taken on the shared machine with `taskset -c 6,7` and not
-  on an idle one. The run needs 9,973 s of processor time, so two cores cannot
-  finish it in much less than 83 minutes, and the margin is small. The proofs
-  alone take 2,835 s of processor time at the CI depths, above their aim of
-  about 40 minutes of one core, and the test phase of a fresh clone, whose
-  compiler cache is empty, takes 3,973 s. The eight-core run was not repeated
-  after the job counts changed, and its last figure (1,600 s) was taken with
-  the compiler cache of an earlier run, so the 30-minute target on a fresh
-  clone with eight cores is not shown.
+- CI time misses its two targets after the second attempt at them. On two
+  cores (`taskset -c 0,1`) `.ci/run` of the final sources passed in 5,519 s,
+  two minutes past the 90-minute target, beside a layout and `make power` on
+  the other cores. The run before the ten new readout and restart tests passed
+  in 5,185 s. The proofs get one job on two cores, so once the simulations
+  have ended the last 20 minutes of proofs leave one core idle. Running the
+  proofs with as many jobs as cores would use it, and has not been tried. The
+  eight-core run was not repeated after the job counts changed, and its last
+  figure (1,600 s) was taken with the compiler cache of an earlier run, so the
+  30-minute target on a fresh clone with eight cores is not shown.
 - The CI disk peak was measured with 2 simulation jobs and 1 proof job only.
   The 4 and 4 jobs of an 8-core CI run were not measured, and the share of
   /tmp that CI itself takes could not be told apart from other work on the
