@@ -103,7 +103,7 @@ make pnr           # layout with the OpenROAD flow, of the reduced build or of o
 | link faults and monitoring: CRC errors, crossing-number mismatches, skews of 0 to 8 words on every link, a link that drops and returns | statuses, counters, `LINK_STATUS` with skew and the interrupt as the model, realignment at the next crossing-zero | 205 of 205 frames exact, 741 register accesses and 5 interrupt checks as the model | `make test TESTS=top/monitor_links` |
 | the six monitoring tests (links, hot towers, self-check, spy buffer, injection, reset) | every frame and register read as the model | 997 of 997 frames exact, 7,470 register accesses as the model, at most 2 wait states | `make test TESTS="top/monitor_links top/monitor_hot top/monitor_selfcheck top/monitor_spy top/monitor_inject top/monitor_reset"` |
 | a working day at once: occupancy shifts, menu retunes, link faults, accepts with backpressure, monitoring reads and clears, a restart | every frame, event, read and `irq` check as the model | 4,000 of 4,000 frames exact, 96 events and 165 records exact, 2,987 register accesses, 479 `irq` checks | `make test TESTS=top/soak` |
-| RTL coverage, all tests | 90% of lines and branches, every cover point | 98.1% of lines (2,533 of 2,583), 98.7% of branches (1,060 of 1,074), 31 of 31 cover points hit, from the 78 simulation tests of the CI run | `make ci` (coverage phase) |
+| RTL coverage, all tests | 90% of lines and branches, every cover point | 98.1% of lines (2,543 of 2,593), 98.7% of branches (1,065 of 1,079), 31 of 31 cover points hit, from the 88 simulation tests of the final two-core CI run (commit 87617ef) | `make ci` (coverage phase) |
 | mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 24 killed (M03 at seed 1), 5 proved equivalent by eqy, M09 waived (M03 keeps its waiver, because seeds 2, 3, 5 and 6 do not kill it) | `make mutants` |
 | CI wall time, `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | 30 minutes | 1,600 s (26.7 minutes) with 4 proof and 4 simulation jobs, passed, with the compiler cache of an earlier run, on the sources before the present job counts and the bitwuzla engine of `mon` `hot` (lint 238 s, elab 212 s, test 768 s with 79 tests, coverage 3 s, mutants 828 s, formal 1,228 s with 27 tasks at their CI depths, 3,317 s of processor time); not measured since | `make ci` |
 | CI wall time, the same on 2 cores (`taskset`) | 90 minutes | on the final sources (commit 87617ef, 89 tests): 5,519 s (92.0 minutes), passed, missed by 2 minutes, with `taskset -c 0,1` while a layout and `make power` ran on the other six cores, empty compiler cache, 1 proof and 2 simulation jobs: lint 735 s, elab 664 s, test 2,488 s with 89 tests, coverage 4 s, mutants 1,772 s, formal 5,518 s with 27 tasks at their CI depths; processor time 9,764 s (formal 2,613 s, test 4,236 s, mutants 2,747 s). Best figure 5,185 s (86.4 minutes) on commit c61aaeb with 79 tests | `make ci` |
