@@ -10,10 +10,9 @@ set outputs [all_outputs]
 # The 100 ps minimums are the fastest external launch and the hold time of the
 # receiving device. pready is the one output decoded
 # straight from inputs (psel, penable), so it has 580 ps inside the chip.
-# A unit laid out alone gets the same budget on every one of its ports, which
-# is stricter than in the chip, where most unit ports meet registers of the
-# neighbouring unit.
 set reference {}
+set input_min 100
+set output_min -100
 if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "il_l1calo"} {
   # The other end of a unit port is a register on the same clock tree, so in
   # the unit's layout the port delays count from the clock at one of its own
@@ -25,12 +24,23 @@ if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "il_l1calo"} {
     lappend names [get_full_name $pin]
   }
   set reference [list -reference_pin [get_pins [lindex [lsort $names] 0]]]
+
+  # The minimum delays of a unit port are those of the neighbouring
+  # DFFHQNx1, the same figure at both corners, taken from whichever corner
+  # is harder. Its fastest clock to QN is 32 ps at BC (69 ps at WC). Its
+  # hold time at transitions up to 80 ps on D and CLK is 38 ps at WC
+  # (22 ps at BC). 20 ps of clock skew is allowed between the two registers.
+  set neighbour_clock_to_q 32
+  set neighbour_hold 38
+  set skew_margin 20
+  set input_min [expr {$neighbour_clock_to_q - $skew_margin}]
+  set output_min [expr {-($neighbour_hold + $skew_margin)}]
 }
 
 set_input_delay -clock clk -max 1100 {*}$reference $inputs
-set_input_delay -clock clk -min 100 {*}$reference $inputs
+set_input_delay -clock clk -min $input_min {*}$reference $inputs
 set_output_delay -clock clk -max 1100 {*}$reference $outputs
-set_output_delay -clock clk -min -100 {*}$reference $outputs
+set_output_delay -clock clk -min $output_min {*}$reference $outputs
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 $outputs
