@@ -26,12 +26,13 @@ if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "il_l1calo"} {
   set reference [list -reference_pin [get_pins [lindex [lsort $names] 0]]]
 
   # The minimum delays of a unit port are those of the neighbouring
-  # DFFHQNx1, the same figure at both corners, taken from whichever corner
-  # is harder. Its fastest clock to QN is 32 ps at BC (69 ps at WC). Its
-  # hold time at transitions up to 80 ps on D and CLK is 38 ps at WC
-  # (22 ps at BC). 20 ps of clock skew is allowed between the two registers.
-  set neighbour_clock_to_q 32
-  set neighbour_hold 38
+  # flip-flop (DFFHQx4, the one synthesis maps to), one figure for both
+  # corners, taken from whichever corner is harder. Its fastest clock to Q is
+  # 46 ps at BC (93 ps at WC). Its hold time at transitions up to 80 ps on D
+  # and CLK is 39 ps at WC (23 ps at BC). 20 ps of clock skew is allowed
+  # between the two registers.
+  set neighbour_clock_to_q 46
+  set neighbour_hold 39
   set skew_margin 20
   set input_min [expr {$neighbour_clock_to_q - $skew_margin}]
   set output_min [expr {-($neighbour_hold + $skew_margin)}]
