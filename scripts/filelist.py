@@ -4,22 +4,17 @@ import shlex
 import sys
 from pathlib import Path
 
-# options whose value is the next word
-VALUE_OPTIONS = {"--top", "--top-module", "-G", "-D", "-U", "-I", "-v", "-y", "--libfile", "--libdir",
-                 "--timescale", "-Y", "--libext"}
-
 
 def expand(command_file, seen, sources, problems):
     if not command_file.is_file() or command_file.resolve() in seen:
         problems.append(f"missing or repeated command file: {command_file}")
         return
     seen.add(command_file.resolve())
-    words = iter(shlex.split(re.sub(r"(//|#).*", "", command_file.read_text())))
+    words = iter(shlex.split(re.sub(r"//.*", "", command_file.read_text())))
     for word in words:
-        if word in ("-f", "-F"):
-            name = next(words, "")
-            expand((command_file.parent if word == "-F" else Path()) / name, seen, sources, problems)
-        elif word in VALUE_OPTIONS:
+        if word == "-f":
+            expand(Path(next(words, "")), seen, sources, problems)
+        elif word == "--top":
             next(words, None)
         elif not word.startswith(("-", "+")):
             sources.append(word)

@@ -188,10 +188,9 @@ def main():
 
     # ccache with paths relative to the repository, so that the mutant copies share the entries
     env = dict(os.environ)
-    if "OBJCACHE" not in env and shutil.which("ccache"):
-        env.update(OBJCACHE="ccache", CCACHE_NOHASHDIR="1")
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_NOHASHDIR="1", CCACHE_BASEDIR=str(ROOT))
         env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
-        env.setdefault("CCACHE_BASEDIR", str(ROOT))
 
     # selection and known failures
     everything, tests = discover(), []

@@ -4,10 +4,10 @@ set -euo pipefail
 export TMPDIR=/tmp
 
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
-out=${GATE_UNIT_OUT:-build/gate_unit}
-syn_out=${GATE_SYN_DIR:-build/syn}
-crossings=${GATE_UNIT_CROSSINGS:-100}
-sim_timeout=${GATE_SIM_TIMEOUT:-900}
+out=build/gate_unit
+syn_out=build/syn
+crossings=100
+sim_timeout=900
 units=(il_eg_find il_jet_find)
 
 fail() {

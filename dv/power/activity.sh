@@ -1,10 +1,9 @@
 #!/usr/bin/env bash
-# usage: dv/power/activity.sh [test], from the repository root
+# usage: dv/power/activity.sh, or make activity
 set -euo pipefail
 
-test_name=${1:-power_low}
+test_name=power_low
 out=build/activity
-jobs=${ACTIVITY_JOBS:-2}
 
 fail() {
   echo "activity: error: $*" >&2
@@ -14,7 +13,7 @@ fail() {
 mkdir -p "$out"
 verilator --binary --timing --assert --x-assign unique --x-initial unique --timescale 1ns/1ps \
   -Wno-fatal --output-split 4000 --output-split-cfuncs 400 -CFLAGS -O1 -f dv/power/activity.f \
-  --top-module tb_l1calo --build-jobs "$jobs" -Mdir "$out/obj" >"$out/build.log" 2>&1 ||
+  --top-module tb_l1calo --build-jobs 2 -Mdir "$out/obj" >"$out/build.log" 2>&1 ||
   fail "build failed, see $out/build.log"
 rm -rf "$out/$test_name"
 PYTHONPATH=dv/model python3 -m ilmodel.gen --test "$test_name" --out "$out/$test_name/case" \
