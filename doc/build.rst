@@ -74,9 +74,14 @@ Targets
      - ``scripts/mutants.py --passed build/test/passed_units.txt``: the rows of
        the units whose testbench passed in the last ``make test``
      - ``build/mutants``
-   * - ``make synth``, ``make pnr``
-     - ``syn/synth.sh`` and ``syn/pnr.sh``
-     - set by the scripts
+   * - ``make synth``
+     - ``syn/synth.sh``: Yosys synthesis to ASAP7 and OpenSTA timing of the
+       full build, or of the block named by ``BLOCK`` (``syn/README.rst``)
+     - ``build/syn``, ``build/syn/<block>``
+   * - ``make pnr``
+     - ``syn/pnr.sh``: layout of the reduced build, or of the unit named by
+       ``BLOCK``, from its ``make synth`` netlist (``syn/README.rst``)
+     - ``build/pnr/<block>``
    * - ``make power``
      - ``syn/power.sh``: the tests ``power_low`` and ``power_full`` on the RTL
        and on the netlist of ``make synth``, then OpenSTA power from the
@@ -105,8 +110,41 @@ that names it. ``make formal`` fails when there is no ``.sby`` file. ``make
 mutants-ci`` fails when ``build/test/passed_units.txt`` (under ``TEST_OUT``
 when it is set) is missing, and runs no row when the file names no unit.
 
-The number of parallel jobs is ``JOBS`` (default: the number of cores, at most
-4). Yosys and SymbiYosys run with ``TMPDIR=/tmp``.
+Yosys and SymbiYosys run with ``TMPDIR=/tmp``. These variables are read from
+the command line or the environment:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Read by
+   * - ``TESTS``
+     - every test
+     - ``make test``, ``make coverage``
+   * - ``JOBS``
+     - the number of cores, at most 4
+     - ``make test``, ``make test-<unit>``, ``make readout-full``,
+       ``make formal``, ``make mutants``, ``make mutants-ci``,
+       ``make coverage``, ``make ci``
+   * - ``SEED``
+     - 1
+     - ``make test``, ``make test-<unit>``, ``make readout-full``,
+       ``make coverage``, ``make ci``
+   * - ``TEST_OUT``
+     - ``build/test``
+     - ``make test``, ``make readout-full`` (default
+       ``build/readout_full``), ``make mutants-ci``
+   * - ``BLOCK``
+     - ``il_l1calo`` for ``make synth``, ``reduced`` for ``make pnr``
+     - ``make synth``, ``make pnr``
+   * - ``SYN_PARAMS``, ``PNR_PARAMS``, ``PNR_STAGE``, ``PNR_CORES``,
+       ``GATE_PARALLEL``, ``GATE_MEMORY_GB``
+     - ``syn/README.rst``
+     - ``make synth``, ``make pnr``, ``make gate``
+   * - ``FLOW_HOME``
+     - ``/opt/orfs/flow``
+     - ``make elab`` and the targets of ``syn/``
 
 Lint
 ----
@@ -182,9 +220,9 @@ Discovery
        ``dv/tb/tb_reduced.f``
      - ``tb_l1calo``
      - ``+test=<test>``
-   * - ``model/regs``
-     - ``dv/model/tests/check_regs.py``, run by ``python3`` with
-       ``PYTHONPATH=dv/model``
+   * - ``model/regs``, ``model/selftest``
+     - ``dv/model/tests/check_regs.py`` and ``dv/model/ilmodel/selftest.py``,
+       run by ``python3`` with ``PYTHONPATH=dv/model``
      -
      -
 
@@ -211,10 +249,10 @@ Each testbench is built by
 with ``-O1`` for the top-level testbenches, whose tests run for minutes, and
 ``-O0`` and ``--output-groups 0`` for the unit testbenches, which run for
 seconds. At ``-O0`` a unit build, which every mutant of the unit repeats, takes
-about a third less processor time (``unit/jet_find`` and ``unit/obj_sort``
-together: 243 s of user time against 391 s at ``-O1``, built with two jobs
-and no compiler cache on the loaded machine). A testbench is
-run from its own folder with ``+verilator+rand+reset+2`` and
+about a third less processor time. With ``--output-groups 0`` each C++ file
+has its own object file, so a mutant build finds every file that it does not
+change in the compiler cache (``build/ccache``). A testbench is run from its
+own folder with ``+verilator+rand+reset+2`` and
 ``+verilator+seed+<SEED>`` (``SEED`` defaults to 1). ``--timescale`` applies
 only to modules without their own time unit. Lint warnings do not stop a test
 build. The testbenches are not part of ``make lint``.
@@ -229,9 +267,9 @@ ilmodel.gen``, and then passes the folder to the simulation as
 
 A test passes only when its log has a line starting with ``TEST PASSED``, does
 not contain ``TEST FAILED``, has no line starting with ``%Error`` or
-``%Fatal``, and the simulation exits with code 0. A failed build or generator step, a crash and a
-wall-clock time-out (900 s per build, 300 s per run) are failures. The cycle
-watchdog is part of each testbench.
+``%Fatal``, and the simulation exits with code 0. A failed build or generator
+step, a crash and a wall-clock time-out (900 s per build, 300 s per run) are
+failures. The cycle watchdog is part of each testbench.
 
 Selecting tests
 ~~~~~~~~~~~~~~~
@@ -286,7 +324,7 @@ Formal
 ------
 
 ``make formal`` takes every ``dv/formal/*.sby`` file, with no list to keep,
-and reads its tasks with ``sby --dumptaskinfo``. Each task runs on its own,
+and reads its tasks with ``sby --dumptasks``. Each task runs on its own,
 ``JOBS`` at a time, as
 
 .. code-block:: none
@@ -324,11 +362,11 @@ fail the target:
 
 Each task prints one line with its mode, its depth (``unbounded`` for
 ``prove``), its run time, its processor time from the summary of ``sby`` and
-its result. The last line gives the totals and the depth mode. The log of a task is
-``build/formal/<name>_<task>.log``, and ``build/formal/results.tsv`` holds the
-same lines as a table. Once a task has passed, its work folder keeps only the
-SymbiYosys logs, the status files and the cover traces. The models and the
-copied sources are deleted. A failed task keeps its whole folder.
+its result. The last line gives the totals and the depth mode. The log of a
+task is ``build/formal/<name>_<task>.log``, and ``build/formal/results.tsv``
+holds the same lines as a table. Once a task has passed, its work folder keeps
+only the SymbiYosys logs, the status files and the cover traces. The models
+and the copied sources are deleted. A failed task keeps its whole folder.
 
 Coverage
 --------
@@ -358,8 +396,8 @@ merges the data with ``verilator_coverage``, writes
 The target fails when a test fails, when a test other than a model check
 leaves no coverage data, when an exclusion matches nothing, when any line or
 branch figure of a unit or of the whole design is below 90% or when a cover
-point is not hit. The figures
-and the rules behind them are in ``doc/verification.rst``.
+point is not hit. The figures and the rules behind them are in
+``doc/verification.rst``.
 
 Layout
 ------
@@ -410,22 +448,20 @@ above 4,096 bits and are placed and routed as SRAM macros, with their halo and
 power grid. At the reduced geometry (``HALO=2``) a pipeline bank would hold 256
 rows of 16 bits, exactly 4,096, and stay in flip-flops. A halo of one tower
 gives 16 core towers and 64-bit rows, and the full pipeline depth and
-derandomizer then give 11 macros in ``make synth``. The flow places them with
-a halo of 2 µm, keeps the standard cell rows 3 µm away and connects their M4
-power pins to the M5 straps of its power grid. ``PNR_PARAMS`` replaces the size
-of a unit (``PNR_PARAMS="ROWS=12 COLS=12 HALO=4"``, for example), and an empty
-value lays the unit out at its default parameters. ``PNR_STAGE`` stops a run
-after the floorplan, placement, clock tree or global routing, without the
-checks below.
+derandomizer then give 11 macros in ``make synth``. ``PNR_PARAMS`` replaces
+the size of a unit (``PNR_PARAMS="ROWS=12 COLS=12 HALO=4"``, for example), and
+an empty value lays the unit out at its default parameters. ``PNR_STAGE`` stops
+a run after the floorplan, placement, clock tree or global routing, without
+the checks below.
 
 A block passes when every signal net is routed, the router reports no DRC
 violation, and neither setup nor hold slack is negative at the slow (WC) or
 the fast (BC) corner at 2780 ps. The flow repairs hold after the clock tree
-and again after global routing, with both corners loaded. Every input and output carries a minimum and a maximum delay, the
-same for every block, so a unit laid out alone is timed as if its ports were
-those of the chip. In a unit's layout the delays count from the clock at one
-of the unit's registers, since the other end of a unit port is a register on
-the same clock tree. The flow, the checks and the figures are described in
+and again after global routing, with both corners loaded. In a unit's layout
+the port delays of ``syn/constraints.sdc`` count from the clock at one of the
+unit's registers, because the other end of a unit port is a register on the
+same clock tree, and the minimum delays are those of a neighbouring
+flip-flop. The flow, the checks and the figures are described in
 ``syn/README.rst``.
 
 Continuous integration
@@ -475,12 +511,11 @@ The table assumes enough memory. At 24 GB the cap of the formal phase
 (``MemTotal`` / 4) allows six proof jobs. A simulation build compiles with at
 most four processes of its own.
 ``CI_FORMAL_JOBS`` and ``CI_TEST_JOBS`` set the counts directly. The proofs run
-at their CI depth (``FORMAL_DEPTH=ci``). The tests run on the coverage build in ``build/test``, and the
-mutants are built with the same options, so that each mutant finds the files
-it does not change in the compiler cache (``build/ccache``). Unit testbenches
-are built with ``--output-groups 0``, one object file per C++ file. Each phase
-writes its log and result to ``build/ci``, and a phase without a result counts
-as failed. Each phase prints its wall time and the processor time of every
+at their CI depth (``FORMAL_DEPTH=ci``). The tests run on the coverage build
+in ``build/test``, and the mutants are built with the same options, so that
+each mutant finds the files it does not change in the compiler cache. Each
+phase writes its log and result to ``build/ci``, and a phase without a result
+counts as failed. Each phase prints its wall time and the processor time of every
 process it waited for, and the formal phase prints both times for every
 task. The end of the output gives the times of each phase and their sum, names
 the failed phases and repeats the closing lines of the proofs, the mutants, the
@@ -493,14 +528,11 @@ every one of its tests has passed (``--remove-passed-builds``), so that only
 its ``build.log`` stays. ``scripts/mutants.py`` builds and runs each mutant in
 a copy of the repository in ``build/mutants/<id>`` and deletes the copy as soon
 as its verdict is known. It keeps ``mutant.log``, the build and test logs, the
-result tables and the eqy logs.
-With two simulation jobs and one proof job (``CI_TEST_JOBS=2
-CI_FORMAL_JOBS=1``), ``make ci`` on a fresh clone took at most 1.25 GiB in the
-repository, 0.65 GiB of it in the compiler cache, sampled every 30 s.
-``.ci/run`` prints the free space of the repository's file system and of
-``TMPDIR`` before it installs anything. It stops with an error when less than
-4 GiB is free for the repository or less than 1 GiB for ``TMPDIR``, or 5 GiB
-in all when both are on one file system.
+result tables and the eqy logs. ``.ci/run`` prints the free space of the
+repository's file system and of ``TMPDIR`` before it installs anything. It
+stops with an error when less than 4 GiB is free for the repository or less
+than 1 GiB for ``TMPDIR``, or 5 GiB in all when both are on one file system.
+The disk peak of ``make ci`` is given in ``README.md`` (Measured results).
 
 Library wrappers
 ----------------
