@@ -39,9 +39,13 @@ formal_params() {
 # pipeline bank of il_ro_buf holds 256 x 16 bits, exactly 4,096, and would stay
 # in flip-flops. A halo of one tower gives it 16 core towers and 64-bit rows,
 # so that its pipeline and derandomizer arrays are placed as SRAM macros.
+# il_twr_cal has 58,094 cells at the reduced geometry, about 3,100 a tower.
+# Four rows and columns with a halo of one give 39,302, with every tower stage,
+# multiplier and class coder in place. Rows come in link pairs, and two rows
+# would leave no halo. Columns add no towers, so the grid is kept square.
 case "$block" in
   il_lnk_rx) size=$(formal_params ROWS COLS) ;;
-  il_twr_cal) size=$(formal_params ROWS COLS HALO) ;;
+  il_twr_cal) size="ROWS=4 COLS=4 HALO=1" ;;
   il_mon) size=$(formal_params ROWS COLS HALO PLANES) ;;
   il_ro_buf) size="$(formal_params ROWS COLS)HALO=1 PIPE_DEPTH=512 DERAND_EVENTS=16" ;;
   *) size="" ;;
