@@ -392,8 +392,8 @@ changed since (``sources.sha256``).
      - ``ROWS=6 COLS=6``
      - ``build/syn/il_lnk_rx_rows6_cols6``
    * - il_twr_cal
-     - ``ROWS=6 COLS=6 HALO=2``
-     - ``build/syn/il_twr_cal_rows6_cols6_halo2``
+     - ``ROWS=4 COLS=4 HALO=1``
+     - ``build/syn/il_twr_cal_rows4_cols4_halo1``
    * - il_mon
      - ``ROWS=6 COLS=6 HALO=2 PLANES=2``
      - ``build/syn/il_mon_rows6_cols6_halo2_planes2``
@@ -404,7 +404,9 @@ changed since (``sources.sha256``).
      - ``rtl/build_formal.f``
      - ``build/syn/reduced``
 
-il_lnk_rx, il_twr_cal and il_mon take the parameters of the reduced build. The
+il_lnk_rx and il_mon take the parameters of the reduced build. il_twr_cal is
+still past 40,000 cells there, and it is laid out at four rows and columns with
+every stage of its towers in place (``syn/README.rst``, Layout). The
 size of il_ro_buf is chosen so that its pipeline and derandomizer arrays stay
 above 4,096 bits and are placed and routed as SRAM macros, with their halo and
 power grid. At the reduced geometry (``HALO=2``) a pipeline bank would hold 256
