@@ -57,6 +57,9 @@ records.
    * - ``gen_meet.py``
      - the ``INJECT_CTRL``, ``INJECT_SELECT`` and ``IRQ_STATUS`` meets,
        registered through ``gen_monitor.py``
+   * - ``gen_meet_waits.py``
+     - keyed accesses (``keyed_runs``) and the meets made with them, with
+       ``meet_status``, registered in the test table of ``gen.py``
    * - ``gen_trigger.py``
      - the cluster ET priority test, registered in the test table of ``gen.py``
    * - ``readout.py``
@@ -223,6 +226,9 @@ pinned down and matters:
 * an ``irq`` check that the model does not pin down (see below), except in a
   case that places its checks in every cycle and keeps the pinned ones.
 
+A keyed access (see Keyed accesses) completes in one known cycle in each run
+of the model, so its own completion never stops the generator.
+
 The region flags of crossing N are taken to be on the region interface
 somewhere in t(N) + 20 to t(N) + 41, from the unit budget. A ``force_flags``
 line that covers that span clears the plane's flags of crossing N for the rate
@@ -324,17 +330,20 @@ states with the drops it sees, so every record is checked exactly.
 ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT`` and ``RO_WINDOW_ERROR_COUNT`` are not
 pinned down from t(s) + 1 to t(s) + 4 after an accept at t(s). A read that
 completes by t(s) gives the value before the accept, and one that completes
-from t(s) + 5 the value after it. The ``IRQ_STATUS`` causes of the accept are taken bit by bit as described under
-Monitoring. ``RO_WATERMARK`` is read and
+from t(s) + 5 the value after it. A clearing write that completes by
+t(s) + 1 keeps the step of the accept and one that completes from t(s) + 5
+clears it. After a clear in between, a read is written as either count, so
+the bit that the step changes is left out of its mask. The ``IRQ_STATUS``
+causes of the accept are taken bit by bit as described under Monitoring. ``RO_WATERMARK`` is read and
 written as a plain register. Outside a schedule, ``RO_OCCUPANCY`` and
 ``RO_THROTTLE_COUNT`` follow the stream timing, and an access to them stops
 the generator. A read of the readout range may also be placed in a slot
 block. It is given one to seven wait states, as in the monitoring range, and is
 written only where its register holds one value over every cycle in which it
 can complete, so a counter read completes by t(s) or from t(s) + 5.
-In-block writes to the readout range stop the generator, and so do in-block
-reads of ``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT`` outside the cases of
-``gen_cycle.py``. ``RO_WATERMARK`` resets to H
+In-block writes to the readout range stop the generator unless they are
+keyed (see Keyed accesses), and in-block reads of ``RO_OCCUPANCY`` and
+``RO_THROTTLE_COUNT`` outside the cases of ``gen_cycle.py`` stop it too. ``RO_WATERMARK`` resets to H
 3 * ``DERAND_EVENTS`` and Lw 2 * ``DERAND_EVENTS`` (48 and 32 in the full
 build, 12 and 8 in the reduced build). A beat count that ends inside the first
 event after a reset also holds every event, so ``throttle_at`` lines are
@@ -426,12 +435,31 @@ slot drains from that slot on, and one that completes in the cycle of the
 crossing-zero that starts the slot is ignored. A crossing-zero in the cycle
 the slot stops is ignored and counted.
 
+Keyed accesses
+--------------
+
+A monitoring or readout write that meets a change of the chip in one cycle
+can have either outcome unless its wait states are known. Such an access is
+marked with a key. ``keyed_runs`` then runs the model seven times, each with
+every keyed access completing after exactly one count of wait states (at
+least its least count), and once more with the keys at different counts.
+An access that gets the same expectation in every run is written as usual.
+One that does not takes a ``waits`` line for each count of the last key at or
+before it, and the testbench checks it against the line of the count that key
+took. The generator stops with an error when the object frames or the
+readout stream depend on the counts, when an access depends on the counts
+before the first key, and when the run with mixed counts gives an access
+other than the value of its own key's count, which would mean that it depends
+on an earlier key. Every access after a keyed one is placed as after seven
+wait states, so that the placement is the same in every run.
+
 Not yet modelled
 ----------------
 
 The timing of the readout stream beyond the two occupancy bounds, so drops,
 ``throttle``, ``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT`` where the bounds
-disagree, in-block writes to the readout range, and in-block reads of
+disagree, in-block writes to the readout range without a key, in-block
+writes of ``RO_THROTTLE_COUNT`` and ``RO_WATERMARK``, and in-block reads of
 ``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT`` without ready pulses.
 ``--stim`` does not read the ``force_flags`` and ``irq`` lines, so a
 hand-written stimulus cannot use them.
@@ -504,6 +532,12 @@ Top-level tests
      - ``BCID`` and ``SLOT_INDEX`` read while running, draining, stopped and
        waiting and after the new crossing-zero, for two restarts, then after
        a reset while waiting
+   * - ``meet_readout_counts``, ``meet_commit_stop``, ``meet_pattern_hold``,
+       ``meet_hot_release``, ``meet_status``
+     - clears of the event counters at an accept, ``COMMIT_REQUEST`` in the
+       copy cycle of a commit at the stop, ``PATTERN`` at t(N) + 28,
+       ``HOT_CTRL`` at a release, ``STATUS`` inside its windows, listed with
+       the testbench tests
    * - ``monitor_links``, ``monitor_hot``, ``monitor_selfcheck``,
        ``monitor_spy``, ``monitor_inject``, ``monitor_reset``, and the meets
        ``monitor_meet``, ``monitor_meet_spy``, ``monitor_meet_inject``,

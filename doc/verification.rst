@@ -155,6 +155,14 @@ Stimulus
        master is free. ``err`` is 0, 1 or ``x``.
    * - ``apb <phase> read <addr> <data|x> <err>``
      - an APB read with its expected data and ``pslverr``
+   * - ``key <n>``
+     - after an ``apb`` line, names that access key n (decimal, 1 to
+       1,000,000). The testbench records how many wait states it took.
+   * - ``waits <n> <w> <data|x> <err>``
+     - after an ``apb`` line, the expected data and ``pslverr`` of that
+       access when key n took w wait states (decimal, 0 to 7). An access with
+       ``waits`` lines is checked only against the line of the count seen, and
+       a count without a line is an error. The key may be the access itself.
    * - ``force_flags <phase> <plane> <n>``
      - the region E-flags of plane p (decimal, 2 to ``PLANES``) are forced
        to 0 on the region interface inside the chip (``dut.region``) from
@@ -441,7 +449,8 @@ check is marked ``<< fail`` and followed by its first ten messages.
    * - ``object crc``
      - frames seen and header CRC errors
    * - ``apb``
-     - accesses, errors, accesses left over or abandoned, the longest wait
+     - accesses, errors, accesses left over or abandoned, the longest wait,
+       the accesses checked by the wait states of a key
    * - ``irq``
      - ``irq`` checks made and failed, and the ``force_flags`` lines applied
    * - ``events checked``
@@ -470,6 +479,10 @@ commit (``restart_stop_irq``, ``readout_release_edge``, ``readout_copy_start``,
 e61fc63, run the same way (4,820 s), ran all 113 tests: each passed except
 ``restart_slot_regs`` in both builds, which failed as listed, and the 27 proofs
 and 30 mutant rows gave the results below again.
+The five meet tests with keyed accesses (``meet_readout_counts``,
+``meet_commit_stop``, ``meet_pattern_hold``, ``meet_hot_release`` and
+``meet_status``) came after that run and were run only with ``make test``, in
+both builds.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -839,6 +852,61 @@ Top-level tests
        values share inside it (33 reads exact, 13 on shared bits). The
        generator checks every read outside a window against the model
      - pass (``make test``)
+   * - ``meet_readout_counts``
+     - L 1 and W 1, so every accept is a window error of one crossing, and the
+       stream held until the end. Clearing writes of
+       ``RO_WINDOW_ERROR_COUNT`` while the derandomizer fills, then of
+       ``RO_ACCEPT_COUNT`` and ``RO_DROP_COUNT`` once every accept is dropped,
+       each set up 9 cycles before to 4 cycles after the accept at t(s), 14
+       points a counter. Each write is keyed, so with any count of one to seven
+       wait states one point completes at t(s) + 1 and one at t(s) + 5. The
+       counter is read in the next slot
+     - each read as the model gives it for the wait states seen: 1 after a
+       clear completing by t(s) + 1, 0 after one from t(s) + 5, and 0 or 1
+       (all other bits checked) in between. 27 reads keyed, every event exact
+     - pass (``make test``)
+   * - ``meet_commit_stop``
+     - a commit request pending when a drained slot stops, with
+       ``COMMIT_REQUEST`` written again to complete at the stop, at stop + 1
+       (the copy cycle) and at stop + 2, and a commit deferred to the stop
+       slot, with the write at stop + 1 and stop + 2. Each run switches the jet
+       seed, and crossing 0 of the next start shows it
+     - the write in the copy cycle taken by the commit (``CTRL`` 0 after it
+       and ``COMMIT_COUNT`` one lower than with the write at stop + 2, which
+       makes a new request), ``STATUS`` and ``DEFER_COUNT`` as the model
+       gives them, every frame exact
+     - pass (``make test``)
+   * - ``meet_pattern_hold``
+     - one link injected on every crossing from a fixed pattern, ``ENABLE``
+       cleared within the slot of crossing N, then a keyed ``PATTERN`` write
+       to a link that is not selected, set up 18 to 28 cycles after t(N), so
+       that with any count of two to seven wait states one point completes at
+       t(N) + 28 and one at t(N) + 29. The word is read back four slots later
+     - ``pslverr`` of each write and the word read back as the model gives
+       them for the wait states seen: refused up to t(N) + 28 and taken after
+       it. Every frame exact
+     - pass (``make test``)
+   * - ``meet_hot_release``
+     - one core tower active in crossings N to N + 2 and silent otherwise,
+       ``HOT_CTRL`` at window 0, then a keyed write of window 3 and
+       threshold 3 set up 10 to 21 cycles after t(N), so that one point
+       completes at the release t(N) + 20 and one at t(N) + 21 with any count
+       of one to seven wait states. ``HOT_MAP`` is read between the update
+       that would follow N + 2 and the next one, and window 0 is written back
+     - the tower hot when the write completes by t(N) + 20, so that N is
+       counted in the new window, and not hot when it completes later (six
+       reads keyed), every frame exact
+     - pass (``make test``)
+   * - ``meet_status``
+     - twice, with the reads one cycle apart the second time: ``STATUS``
+       read across a start from a crossing-zero, a resync commit, a deferring
+       resync, the deferred commit, the start of a drain, the stop and a
+       commit while waiting, from two cycles before each change to past its
+       window
+     - every read outside the windows of the specification (Registers)
+       exact (28), and every read inside one checked on the bits that the
+       window leaves fixed (30)
+     - pass (``make test``)
    * - ``soak``
      - a working day in two runs of 2,400 and 1,600 crossings: occupancy
        shifts, retunes, link faults, accepts with ``random`` ready,
@@ -1029,8 +1097,11 @@ written with ``--geometry reduced``.
      - as in the full build
      - pass (``make test``)
    * - ``meet_start``, ``meet_counts``, ``meet_reset_access``,
-       ``meet_reset_drain``, ``meet_commit_copy``, ``meet_irq_first``
-     - the full-build cases at reduced size
+       ``meet_reset_drain``, ``meet_commit_copy``, ``meet_irq_first``,
+       ``meet_readout_counts``, ``meet_commit_stop``, ``meet_pattern_hold``,
+       ``meet_hot_release``, ``meet_status``
+     - the full-build cases at reduced size, the derandomizer of
+       ``meet_readout_counts`` filled by 16 window errors
      - as in the full build
      - as in the full build
 
@@ -2827,18 +2898,33 @@ Simulation limits
        counters). ``irq`` is checked in every pinned cycle only in the four
        ``monitor_meet_irq`` tests and ``restart_stop_irq``.
    * - Meets checked in part
-     - No readout counter is cleared while an accept changes it, and
-       ``RO_THROTTLE_COUNT`` is cleared only while the slot waits, because
-       the model does not place writes to the readout range while the slot
-       runs. A ``PATTERN`` write at t(N) + 28 of the last injected crossing
-       and a ``HOT_CTRL`` write completing in the cycle of a release are not
-       made. An arming ``SPY_CTRL`` write that meets a test-pulse sample is
-       taken with both outcomes (``monitor_meet_spy``), because the wait
-       states of a monitoring access leave the cycle of the meet open.
-       ``STATUS`` is read only outside its windows. Accesses held through a
-       reset (``meet_reset_access``) are made only while the slot waits. No
-       test writes ``COMMIT_REQUEST`` in the copy cycle of a commit made while
-       the slot waits or is stopped.
+     - A monitoring or readout access may take one to seven wait states, so
+       the meets with such a write are made by keyed accesses. Each write is
+       swept over setup cycles such that, with any count of wait states, one
+       point completes in the cycle of the meet, and the testbench checks
+       what follows against the model's outcome for the count it saw. In
+       the runs made, the readout accesses took one wait state and the
+       monitoring accesses at most two (the ``apb`` line of the report), so
+       only the outcomes of those counts were checked.
+       ``meet_readout_counts`` clears the three event counters in the first
+       cycle of an accept's window and after it, but a clear at t(s) + 2 to
+       t(s) + 4 is checked only as 0 or 1, because the specification places
+       the step anywhere from t(s) + 1 to t(s) + 4. ``RO_THROTTLE_COUNT`` is
+       still cleared only while the slot waits, because the model pins the
+       count of a running slot only where ``throttle`` is known in every
+       cycle, and ``RO_WATERMARK`` is not written while the slot runs.
+       ``meet_pattern_hold`` and ``meet_hot_release`` make the ``PATTERN``
+       write at t(N) + 28 and the ``HOT_CTRL`` write at a release.
+       ``meet_status`` reads ``STATUS`` inside its windows, where only the
+       bits that no window covers are checked. ``meet_commit_stop`` writes
+       ``COMMIT_REQUEST`` in the copy cycle of a commit made at the stop of a
+       drained slot. The copy cycle of a commit started by a request while the
+       slot waits or is stopped cannot be met at the ports, because the copy
+       follows the completing write by one cycle and the next access completes
+       two cycles after it at the earliest. An arming ``SPY_CTRL`` write that
+       meets a test-pulse sample is taken with both outcomes
+       (``monitor_meet_spy``) and is not keyed. Accesses held through a reset
+       (``meet_reset_access``) are made only while the slot waits.
    * - Monitoring reads
      - Interrupt and monitoring behaviour is checked only through the reads
        and ``irq`` lines that a case contains, and the monitoring cases rely

@@ -63,6 +63,8 @@ package tb_case_pkg;
     logic                    held;
     int                      phase;
     int                      line;
+    int                      mark;
+    int                      key;
   } access_t;
 
   typedef struct packed {
@@ -164,6 +166,7 @@ package tb_case_pkg;
     frame_t                       frames            [ $];
     junk_t                        junks             [ $];
     access_t                      accesses          [ $];
+    access_t                      waits_expect      [int];
     flag_force_t                  flag_forces       [ $];
     irq_check_t                   irq_checks        [ $];
     obj_frame_t                   expected          [];
@@ -215,6 +218,7 @@ package tb_case_pkg;
     local bit                     fc_seen;
     local bit                     ended;
     local bit                     held_open;
+    local int                     last_access = -1;
 
     function new();
       crc = new();
@@ -332,6 +336,8 @@ package tb_case_pkg;
       logic [63:0] value;
       int number;
       string keyword = tokens[0];
+      int previous = last_access;
+      last_access = -1;
 
       // a held access keeps its access phase through the reset that must follow it
       if (held_open && keyword != "reset") error("'held' not followed by reset");
@@ -478,7 +484,50 @@ package tb_case_pkg;
           if (!decimal_field(tokens[1], 0, int'(PHASES - 1), "phase", access.phase)) return;
           if (!access_fields(tokens, 3, tokens[2] == "write", 1'b1, access)) return;
           accesses.push_back(access);
+          last_access = accesses.size() - 1;
           blocks[open_block].accesses++;
+        end
+
+        // key <n> after an access names it, and waits <n> <w> <data> <err> after a later one
+        // gives that access's expectation for key n completing after w wait states
+        "key": begin
+          if (!arity(tokens, 2, 2)) return;
+          if (previous < 0) begin
+            error("'key' does not follow an access");
+            return;
+          end
+          if (!decimal_field(tokens[1], 1, 1_000_000, "key", number)) return;
+          accesses[previous].mark = number;
+          last_access = previous;
+        end
+
+        "waits": begin
+          access_t alternative;
+          string fields[$];
+          int waits;
+          if (!arity(tokens, 5, 5)) return;
+          if (previous < 0) begin
+            error("'waits' does not follow an access");
+            return;
+          end
+          if (!decimal_field(tokens[1], 1, 1_000_000, "key", number)) return;
+          if (accesses[previous].key != 0 && accesses[previous].key != number) begin
+            error("one access takes its expectations from one key");
+            return;
+          end
+          if (!decimal_field(tokens[2], 0, 7, "wait states", waits)) return;
+          fields = '{"waits", $sformatf("%h", accesses[previous].addr), tokens[3], tokens[4]};
+          alternative = accesses[previous];
+          if (!access_fields(fields, 1, 1'b0, 1'b1, alternative)) return;
+          alternative.write = accesses[previous].write;
+          alternative.line = accesses[previous].line;
+          if (alternative.write && alternative.check_data) begin
+            error("a write has no read data");
+            return;
+          end
+          accesses[previous].key = number;
+          waits_expect[accesses[previous].line*8+waits] = alternative;
+          last_access = previous;
         end
 
         "force_flags": begin
@@ -515,6 +564,7 @@ package tb_case_pkg;
           if (!access_fields(tokens, 1, keyword == "write", keyword == "read", access)) return;
           add_command(keyword == "write" ? CMD_WRITE : CMD_READ, 0, accesses.size());
           accesses.push_back(access);
+          last_access = accesses.size() - 1;
           blocking_accesses++;
         end
 
@@ -532,6 +582,7 @@ package tb_case_pkg;
           if (!access_fields(tokens, 2, tokens[1] == "write", 1'b1, access)) return;
           add_command(tokens[1] == "write" ? CMD_WRITE : CMD_READ, 0, accesses.size());
           accesses.push_back(access);
+          last_access = accesses.size() - 1;
           blocking_accesses++;
           held_open = 1'b1;
         end

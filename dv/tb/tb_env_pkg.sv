@@ -164,7 +164,10 @@ package tb_env_pkg;
     int max_waits;
     int aborted;
     int refused_writes;
+    int keyed;
     logic [2:0] prot;
+    tb_case stim;
+    int key_waits[int];
 
     function new(virtual tb_l1calo_if vif, tb_log log);
       this.vif = vif;
@@ -294,6 +297,24 @@ package tb_env_pkg;
         return;
       end
 
+      // an access placed against a meet takes the expectation of the wait states of its key
+      if (current.mark != 0) key_waits[current.mark] = waits;
+      if (current.key != 0) begin
+        if (!key_waits.exists(current.key)) begin
+          log.error("apb", $sformatf("%s: key %0d has not completed", name(cycle), current.key));
+        end else if (!stim.waits_expect.exists(current.line * 8 + key_waits[current.key])) begin
+          log.error("apb", $sformatf("%s: no expectation for key %0d after %0d wait states",
+                                     name(cycle), current.key, key_waits[current.key]));
+        end else begin
+          access_t chosen = stim.waits_expect[current.line*8+key_waits[current.key]];
+          current.check_data = chosen.check_data;
+          current.data = chosen.data;
+          current.data_mask = chosen.data_mask;
+          current.check_error = chosen.check_error;
+          current.error = chosen.error;
+          keyed++;
+        end
+      end
       if (current.check_error && vif.pslverr !== current.error) begin
         log.error("apb", $sformatf(
                   "%s: pslverr expected %0d seen %0d", name(cycle), current.error, vif.pslverr));
@@ -1181,6 +1202,7 @@ package tb_env_pkg;
       if (stim.ready_pattern != "" && !$test$plusargs("ready=")) pattern = stim.ready_pattern;
       links = new(vif, log);
       apb = new(vif, log);
+      apb.stim = stim;
       sink = new(vif, log, stim, pattern);
       foreach (monitors[link]) monitors[link] = new(vif, log, stim.crc, link);
       board = new(stim, log);
@@ -1421,7 +1443,7 @@ package tb_env_pkg;
               "%0d frames on link 0, %0d errors", monitors[0].frames, log.total("object crc")),
               "object crc");
       section("apb", log.total("apb") + (apb.idle() ? 0 : 1), $sformatf(
-              "%0d accesses, %0d errors, %0d left, %0d aborted by reset, max %0d wait states, %0d blocking writes answered with pslverr",
+              "%0d accesses, %0d errors, %0d left, %0d aborted by reset, max %0d wait states, %0d blocking writes answered with pslverr, %0d checked by the wait states of a key",
               apb.completed,
               log.total(
                   "apb"
@@ -1429,7 +1451,8 @@ package tb_env_pkg;
               apb.queue.size() + (apb.state != tb_apb_master::APB_IDLE),
               apb.aborted,
               apb.max_waits,
-              apb.refused_writes
+              apb.refused_writes,
+              apb.keyed
               ), "apb");
       section("apb idle", log.total("apb idle"), $sformatf("%0d errors", log.total("apb idle")),
               "apb idle");

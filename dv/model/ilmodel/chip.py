@@ -105,9 +105,9 @@ class Timeline:
                     junk.append((start + phase, link, sof, word))
                 for access in item.apb:
                     readout = regs.region_of(access.addr) == "readout"
-                    if readout and access.write:
-                        raise StimulusError("in-block writes to the readout range are not "
-                                            "modelled (their wait states are free)")
+                    if readout and access.write and access.waits is None:
+                        raise StimulusError("in-block writes to the readout range are modelled "
+                                            "only with pinned wait states")
                     if unsure and start + access.phase < bfm_free:
                         raise StimulusError(f"block {len(self.block_start) - 1}: an access "
                                             "queues behind a monitoring or readout access")
@@ -118,7 +118,9 @@ class Timeline:
                         access.access = access.setup + 2
                         access.latest = access.setup + 1 + monitor.MAX_WAITS
                         bfm_free = access.latest + 1
-                    unsure = access.latest > access.access
+                        if access.waits is not None:
+                            monitor.pin(access)
+                    unsure = access.latest > access.access or access.waits is not None
                     self.accesses.append(access)
                 cycle += geo.PHASES
             elif isinstance(item, Apb):

@@ -13,6 +13,7 @@ from .case import ALL_LINKS, Case
 from .chip import Model
 from .gen_cycle import CYCLE_TESTS
 from .gen_meet_ctl import META_TESTS
+from .gen_meet_waits import WAITS_TESTS
 from .gen_power import power_tests
 from .gen_monitor import MONITOR_TESTS
 from .gen_readout import READOUT_TESTS
@@ -989,6 +990,7 @@ TESTS.update(SOAK_TESTS)
 TESTS.update(SPARSE_TESTS)
 TESTS.update(CYCLE_TESTS)
 TESTS.update(META_TESTS)
+TESTS.update(WAITS_TESTS)
 TESTS.update(RESTART_TESTS)
 
 

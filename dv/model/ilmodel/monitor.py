@@ -186,7 +186,19 @@ def place(access):
         access.access += min_waits(access.addr)
         # what follows a blocking access waits for it, so only its first cycle counts
         access.latest = access.access if access.blocking else access.setup + 1 + MAX_WAITS
-    return access.latest + 1
+    free = access.latest + 1
+    if access.waits is not None:
+        pin(access)
+    return free
+
+
+def pin(access):
+    """A keyed access completes after exactly its given wait states. The model runs once per
+    wait count, and what follows is placed as after the longest, the same in every run."""
+    if access.blocking or not min_waits(access.addr) <= access.waits <= MAX_WAITS:
+        raise StimulusError(f"{name(access.addr)}: {access.waits} wait states cannot be "
+                            "pinned")
+    access.access = access.latest = access.setup + 1 + access.waits
 
 
 # stimulus lines of this unit, carried on the slot blocks

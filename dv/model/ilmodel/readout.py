@@ -7,6 +7,7 @@ from . import geometry as geo
 from . import regs
 from .chip import Model, ModelError
 from .crc import crc16_rows
+from .monitor import Masked
 from .stim import Slot, StimulusError
 
 WINDOW_NEAREST = 4
@@ -142,7 +143,8 @@ class Readout:
         self.drop_pending = False
         self.drop_open = False
         self.last_accept = None
-        self.counter = {address: 0 for address in COUNTERS}
+        self.steps = {address: [] for address in COUNTERS}
+        self.clears = {address: [] for address in COUNTERS}
         self.watermark = watermark_reset()
 
     def sync(self, cycle):
@@ -262,7 +264,7 @@ class Readout:
     def count(self, address, cycle):
         # a read completing by t(s) is taken before the accept, which the control unit samples
         # after the accesses of its cycle, and one completing from t(s) + 5 after it
-        self.counter[address] = min(self.counter[address] + 1, COUNTER_MAX)
+        self.steps[address].append((cycle + ACCEPT_FIRST, cycle + ACCEPT_LAST))
         self.control.unsettle(address, cycle + ACCEPT_FIRST, cycle + ACCEPT_LAST + 1,
                               f"{NAMES[address]} follows an accept")
 
@@ -272,10 +274,40 @@ class Readout:
 
     # registers
 
+    @property
+    def counter(self):
+        """Every event counter once the last accept has settled."""
+        return {address: self.counter_value(1 << 62, address) for address in COUNTERS}
+
+    def counter_value(self, cycle, address):
+        """An event counter read in cycle. Each accept steps it in one cycle of its window, and a
+        clearing write completing in that cycle or before it keeps the step. A step that may
+        fall on either side of the last clear, or in the cycle of the read, leaves the read
+        open between the counts."""
+        clear = max((done for done in self.clears[address] if done < cycle), default=-1)
+        low = high = 0
+        for first, last in self.steps[address]:
+            counted = set()
+            for step in range(first, last + 1):
+                if step < clear:
+                    counted.add(0)
+                elif step < cycle:
+                    counted.add(1)
+                elif step == cycle:
+                    counted.update((0, 1))
+                else:
+                    counted.add(0)
+            low += min(counted)
+            high += max(counted)
+        low, high = min(low, COUNTER_MAX), min(high, COUNTER_MAX)
+        if low == high:
+            return low
+        return Masked(range(low, high + 1))
+
     def read(self, cycle, address):
         self.sync(cycle)
         if address in COUNTERS:
-            return self.counter[address], 0
+            return self.counter_value(cycle, address), 0
         if address == RO_WATERMARK:
             return self.watermark, 0
         if self.trial and address in (RO_OCCUPANCY, RO_THROTTLE_COUNT):
@@ -294,7 +326,7 @@ class Readout:
     def write(self, cycle, address, data, strobe, pending):
         self.sync(cycle)
         if address in COUNTERS:
-            pending.append(lambda: self.counter.__setitem__(address, 0))
+            self.clears[address].append(cycle)
             return 0
         if address == RO_WATERMARK:
             value = regs.merge(self.watermark, data, strobe, WATERMARK_MASK)

@@ -31,6 +31,11 @@ class Apb:
     held: bool = False
     setup: int = -1
     access: int = -1
+    # a keyed access: the testbench takes its expectation from the wait states of key
+    waits: object = None
+    mark: int = 0
+    key: int = 0
+    by_waits: dict = None
 
 
 @dataclass
@@ -127,7 +132,17 @@ def _value(value, width):
     return f"{value:0{width}x}"
 
 
+def _render_keys(access):
+    lines = [f"key {access.mark}"] if access.mark else []
+    for waits, (data, err) in sorted((access.by_waits or {}).items()):
+        data = DONT_CARE if access.write else _value(data, 8)
+        lines.append(f"waits {access.key} {waits} {data} {_value(err, 1)}")
+    return lines
+
+
 def _render_blocking(access):
+    if access.by_waits or access.mark:
+        raise StimulusError("only an access in a slot block is keyed")
     if access.held and access.write:
         return (f"held write {access.addr:04x} {access.data:08x} {access.strb:x} "
                 f"{_value(access.err, 1)}")
@@ -159,6 +174,7 @@ def _render_slot(slot):
         else:
             lines.append(f"apb {access.phase} read {access.addr:04x} {_value(access.data, 8)} "
                          f"{_value(access.err, 1)}")
+        lines.extend(_render_keys(access))
     return lines
 
 

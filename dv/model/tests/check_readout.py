@@ -328,3 +328,22 @@ def check_readout_read_in_block():
         pass
     else:
         raise AssertionError("a read that may meet the accept count was written")
+
+
+def check_counter_clear_meets_accept():
+    from ilmodel.monitor import Masked
+    from ilmodel.readout import Readout
+
+    # a clear completing at t(s) + 1 keeps the step of the accept, one at t(s) + 5 clears it,
+    # and one in between leaves the read open between 0 and 1
+    readout = Readout()
+    readout.steps[RO_ACCEPT_COUNT] = [(101, 104)]
+    for clear, wanted in ((100, 1), (101, 1), (105, 0)):
+        readout.clears[RO_ACCEPT_COUNT] = [clear]
+        assert readout.counter_value(120, RO_ACCEPT_COUNT) == wanted
+    readout.clears[RO_ACCEPT_COUNT] = [103]
+    value = readout.counter_value(120, RO_ACCEPT_COUNT)
+    assert isinstance(value, Masked) and value.mask == 0xFFFF_FFFE and value.data == 0
+    readout.clears[RO_ACCEPT_COUNT] = []
+    assert readout.counter_value(100, RO_ACCEPT_COUNT) == 0
+    assert readout.counter_value(105, RO_ACCEPT_COUNT) == 1
