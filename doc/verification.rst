@@ -1055,8 +1055,10 @@ from the specification, and binds the unit's checker modules.
        monitoring bus with wait states, resets of one cycle in every access
        phase and in a commit or restart, fast commands, crossing-zero off
        phase 0, the crossing wrap, commits, deferral, refused writes, restart
-       and drain, clears meeting increments, ``irq``, counter saturation, then
-       random traffic from three seeds
+       and drain, ``BCID`` and ``SLOT_INDEX`` read in every cycle from the
+       last drained slot through the stop cycle, a crossing-zero in it and
+       the next start, clears meeting increments, ``irq``, counter
+       saturation, then random traffic from three seeds
      - every output in every cycle against the cycle model
        ``tb_ctl_model.sv``
      - pass, 60.0 s

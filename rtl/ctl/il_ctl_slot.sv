@@ -45,6 +45,9 @@ module il_ctl_slot
   logic [SLOT_INDEX_W-1:0] slot_index_d;
   logic                    slot_epoch_q;
   logic                    stopped_q;
+  logic                    index_held_q;
+  logic                    slot_step;
+  logic                    index_step;
   logic                    start;
   logic                    zero_accepted;
   logic                    restart_accepted;
@@ -113,13 +116,22 @@ module il_ctl_slot
   end
 
   assign running_d = running && !stop;
-  assign slot_index_d = slot_end ? slot_index_q + 1'b1 : slot_index_q;
+
+  // No slot starts at the stop, so the crossing number and the slot index keep
+  // the values of the last drained slot until the crossing-zero that starts the
+  // slot again, which reloads the crossing number. A crossing-zero in the stop
+  // cycle starts nothing and steps nothing. The index steps in the cycle before
+  // the start, which start_next sees, so that the slot that starts has the
+  // index of the last drained slot plus one.
+  assign slot_step = slot_end && !stop;
+  assign index_step = slot_step || (index_held_q && start_next);
+  assign slot_index_d = index_step ? slot_index_q + 1'b1 : slot_index_q;
 
   always_comb begin
     bcid_d = bcid_q;
     if (zero_accepted) begin
       bcid_d = '0;
-    end else if (slot_end) begin
+    end else if (slot_step) begin
       bcid_d = bcid_q + 1'b1;
     end
   end
@@ -145,17 +157,19 @@ module il_ctl_slot
       slot_index_q <= '0;
       slot_epoch_q <= 1'b0;
       stopped_q <= 1'b0;
+      index_held_q <= 1'b0;
     end else begin
       stopped_q <= stop;
+      index_held_q <= stop || (index_held_q && !start_next);
       running_q <= running_d;
       phase_q <= phase_d;
       draining_q <= draining_d;
       drain_count_q <= drain_count_d;
       restart_pending_q <= restart_pending_d;
-      if (zero_accepted || slot_end) begin
+      if (zero_accepted || slot_step) begin
         bcid_q <= bcid_d;
       end
-      if (slot_end) begin
+      if (index_step) begin
         slot_index_q <= slot_index_d;
       end
       if (slot_start) begin

@@ -591,6 +591,7 @@ module tb_ctl
     test_refused_while_pending();
     test_commit_while_stopped();
     test_restart();
+    test_restart_slot_regs();
     test_clear_with_increment();
     test_irq();
     test_counter_saturation();

@@ -64,6 +64,10 @@ module tb_ctl_model
   bit            commit_request;
   bit            request_held;
   bit            just_stopped;
+  // BCID and SLOT_INDEX as held from a stop to the next start (Registers)
+  bit            regs_held;
+  int            held_bcid;
+  int            held_slot;
   cfg_t          shadow;
   cfg_t          bank               [2];
   bit     [ 7:0] irq_status;
@@ -103,6 +107,8 @@ module tb_ctl_model
   bit            local_read_only;
   bit            local_shadow;
   bit     [31:0] local_value;
+  bit     [11:0] bcid_reg;
+  bit     [15:0] slot_index_reg;
   bit            local_error;
   bit            local_refused;
   tag_t          tag;
@@ -262,6 +268,12 @@ module tb_ctl_model
     commit = commit_running || commit_stopped;
     defer = slot_start && resync && commit_request && request_held && !deferred && !spaced;
 
+    // No slot starts from the stop to the crossing-zero that starts the slot
+    // again, so both registers hold the values of the last drained slot until
+    // then. From that crossing-zero on they follow the slot as at every phase 0.
+    bcid_reg = regs_held && !start ? 12'(held_bcid) : tag.bcid;
+    slot_index_reg = regs_held && !start ? 16'(held_slot) : tag.slot;
+
     // apb
     address = int'({paddr[15:2], 2'b00});
     mon_range = address >= 'h1000 && address <= 'h7FFF;
@@ -284,11 +296,11 @@ module tb_ctl_model
       'h00C: local_value = {24'b0, irq_status};
       'h010: local_value = {24'b0, irq_enable};
       'h014: begin
-        local_value = {20'b0, tag.bcid};
+        local_value = {20'b0, bcid_reg};
         local_read_only = 1'b1;
       end
       'h018: begin
-        local_value = {16'b0, tag.slot};
+        local_value = {16'b0, slot_index_reg};
         local_read_only = 1'b1;
       end
       'h01C: local_value = 32'(zero_ignored_count);
@@ -359,6 +371,9 @@ module tb_ctl_model
       commit_request = 1'b0;
       request_held = 1'b0;
       just_stopped = 1'b0;
+      regs_held = 1'b0;
+      held_bcid = 0;
+      held_slot = 0;
       shadow = reset_cfg();
       bank[0] = reset_cfg();
       bank[1] = reset_cfg();
@@ -437,6 +452,7 @@ module tb_ctl_model
       // slot
       just_stopped = 1'b0;
       if (start) begin
+        regs_held = 1'b0;
         mode = RUNNING;
         run_slot = 0;
         committed_in_run = commit_running;
@@ -451,6 +467,9 @@ module tb_ctl_model
             if (drained == DRAIN) begin
               mode = STOPPED;
               just_stopped = 1'b1;
+              regs_held = 1'b1;
+              held_bcid = crossing;
+              held_slot = slot_count;
             end
           end else if (restart_held) begin
             mode = DRAINING;

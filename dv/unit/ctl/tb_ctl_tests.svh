@@ -821,8 +821,9 @@ task automatic test_restart();
   stop_cycle = t(k + 7) + 1;
   check(cycle >= stop_cycle, "restart test out of step");
   expect_register(STATUS, 32'h4);
-  expect_register(SLOT_INDEX, k + 7);
-  expect_register(BCID, k + 7);
+  // both hold the values of the last drained slot while the slot waits
+  expect_register(SLOT_INDEX, k + 6);
+  expect_register(BCID, k + 6);
   expect_register(CZ_IGNORED_COUNT, 3);
   expect_register(COMMIT_COUNT, 1);
   write_register(CTRL, 32'h2);
@@ -855,6 +856,57 @@ task automatic test_restart();
         $sformatf("crossing after a back-to-back restart: running %0b phase %0d valid %0b crossing %0d slot %0d",
                   running, phase, tag.valid, tag.bcid, tag.slot));
   expect_register(CZ_IGNORED_COUNT, 4);
+endtask
+
+// BCID and SLOT_INDEX from phase 0 of the last drained slot of a restart to the
+// second slot after the next start. They hold the values of the last drained
+// slot from the stop cycle to the crossing-zero that starts the slot again, a
+// crossing-zero in the stop cycle starts nothing, and the slot that starts
+// follows the last drained slot with crossing 0. Reads complete every other
+// cycle, so a pass reads one register in every cycle of one parity, and the
+// eight passes read both registers in every cycle, with the start in the cycle
+// right after the stop cycle or twelve cycles later.
+task automatic test_restart_slot_regs();
+  int unsigned k;
+  int unsigned zero_slot;
+  int unsigned stop_cycle;
+  int unsigned start_cycle;
+  int unsigned slot_number;
+  int unsigned bcid;
+  int address;
+  test_name = "restart slot registers";
+  reset_and_start();
+  // a crossing-zero while running, so that the two registers differ
+  command(t(2), CZ);
+  zero_slot = 2;
+  k = 4;
+  for (int pass = 0; pass < 8; pass++) begin
+    address = pass[0] ? SLOT_INDEX : BCID;
+    stop_cycle = t(k + 7) + 1;
+    start_cycle = stop_cycle + (pass[2] ? 1 : 13);
+    command(t(k + 7), CZ);
+    command(start_cycle - 1, CZ);
+    write_at(t(k) + 5, CTRL, 32'h2, 1'b0);
+    for (int unsigned done = t(k + 6) + 1 + pass[1]; done < start_cycle + 2 * PHASES;
+         done += 2) begin
+      if (done < stop_cycle) begin
+        slot_number = (done - t0 - 1) / PHASES;
+        bcid = slot_number - zero_slot;
+      end else if (done < start_cycle) begin
+        slot_number = k + 6;
+        bcid = slot_number - zero_slot;
+      end else begin
+        slot_number = k + 7 + (done - start_cycle) / PHASES;
+        bcid = slot_number - (k + 7);
+      end
+      read_at(done, address, address == SLOT_INDEX ? slot_number : bcid);
+    end
+    // slot numbers go on from the new start
+    t0 = start_cycle - 1 - PHASES * (k + 7);
+    zero_slot = k + 7;
+    k = k + 10;
+  end
+  expect_register(CZ_IGNORED_COUNT, 8);
 endtask
 
 task automatic test_clear_with_increment();
