@@ -469,7 +469,9 @@ commit (``restart_stop_irq``, ``readout_release_edge``, ``readout_copy_start``,
 ``restart_slot_regs``) were run with ``make test``. ``make ci`` on commit
 e61fc63, run the same way (4,820 s), ran all 113 tests: each passed except
 ``restart_slot_regs`` in both builds, which failed as listed, and the 27 proofs
-and 30 mutant rows gave the results below again.
+and 30 mutant rows gave the results below again. ``il_ctl`` has since been
+changed to hold ``BCID`` and ``SLOT_INDEX`` from the stop of a restart to the
+next start, and ``restart_slot_regs`` passes in both builds with ``make test``.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -557,7 +559,7 @@ Top-level tests
      - both registers counting on through the drain, holding the values of
        the last drained slot while stopped, ``BCID`` 0 with the next slot
        index after the new crossing-zero and both 0 after the reset
-     - fail, listed in ``dv/known_failures.txt``
+     - pass (``make test``)
    * - ``monitor_links``
      - CRC errors, crossing mismatches and both at once, skews 0 to 8, a
        masked link, a link that drops and returns, ``IRQ_ENABLE.LINK_ERROR``
@@ -944,7 +946,7 @@ written with ``--geometry reduced``.
    * - ``restart_slot_regs``
      - the full-build case at reduced size
      - as in the full build
-     - fail, listed in ``dv/known_failures.txt``
+     - pass (``make test``)
    * - ``monitor_meet``
      - the full-build case at reduced size
      - as in the full build
