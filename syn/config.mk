@@ -57,8 +57,13 @@ export PRE_GLOBAL_ROUTE_TCL = $(IL_SYN_DIR)/pnr_route.tcl
 # detailed routing started from 5,753 violations, 57% of them on M2. The reduced
 # build overflowed next to the link input pins at the platform's 25% and keeps
 # 10%.
+# il_ctl, with a hold buffer or more on each of its 2,655 flip-flop outputs,
+# overflowed at 50% and keeps 30%, below the 34% that global routing gave as
+# its limit (GRT-0704).
 ifeq ($(IL_BLOCK),reduced)
 export ROUTING_LAYER_ADJUSTMENT = 0.10
+else ifeq ($(IL_BLOCK),il_ctl)
+export ROUTING_LAYER_ADJUSTMENT = 0.30
 else
 export ROUTING_LAYER_ADJUSTMENT = 0.50
 endif
