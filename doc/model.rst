@@ -196,9 +196,11 @@ Accesses to the monitoring range take at least one wait state, and
 ``SPY_DATA`` and ``PATTERN`` at least two, and every one at most seven. A read is pinned down when its
 register holds one value over every cycle in which it can complete, and is
 written as ``x`` otherwise. A write takes effect somewhere in the cycles after
-those in which it can complete. A blocking access counts from its first
-possible completion, because the testbench waits for it before the next
-command.
+those in which it can complete. A keyed write is placed in the cycle in which
+it completes, ahead of a change of the unit in that cycle, because a clear and
+a step requested in one cycle leave the step counted. A blocking access counts
+from its first possible completion, because the testbench waits for it before
+the next command.
 
 The generator stops with an error where the order of two events is not
 pinned down and matters:
@@ -218,9 +220,12 @@ pinned down and matters:
   or a ``PATTERN`` write that may be refused or not,
 * an arming ``SPY_CTRL`` write that may complete before or after the phase 0,
   test pulse or link-error release that would trigger it (a case may instead
-  name the order, so that each run checks one of the two captures), two
-  captures that overlap, and a ``SPY_CTRL``
-  write without byte 0 while the buffer is armed,
+  name the order, so that each run checks one of the two captures). A trigger
+  in the cycle in which the write completes does not count, so only a trigger
+  after the first cycle in which the write can complete is open, and none is
+  open for a keyed write,
+* two captures that overlap, and a ``SPY_CTRL`` write without byte 0 while
+  the buffer is armed,
 * a ``force_flags`` line that covers part of the flag cycles of a crossing
   with flags in that plane,
 * an ``irq`` check that the model does not pin down (see below), except in a
@@ -308,7 +313,10 @@ from a trial run that drops nothing, and the high bound holds every event
 until the next drained block. Drops, ``throttle`` and blocking reads of
 ``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT`` (while the slot waits) are written
 only where both bounds agree, and elsewhere the generator stops. The count of
-``RO_THROTTLE_COUNT`` starts again at each clearing write and each reset. In
+``RO_THROTTLE_COUNT`` starts again at each reset. A clearing write that
+completes in cycle c keeps the count of a slot k with c up to t(k) + 1 and
+takes it with c after t(k) + 5, and in between a read that follows is written
+as either count. While the slot runs, such a write must be keyed. In
 lossy mode (accepts less than three slots apart) such an event is written with
 a ``may_drop`` line instead, and the testbench decides its drop from the
 occupancy of the stream it sees.
@@ -334,8 +342,13 @@ from t(s) + 5 the value after it. A clearing write that completes by
 t(s) + 1 keeps the step of the accept and one that completes from t(s) + 5
 clears it. After a clear in between, a read is written as either count, so
 the bit that the step changes is left out of its mask. The ``IRQ_STATUS``
-causes of the accept are taken bit by bit as described under Monitoring. ``RO_WATERMARK`` is read and
-written as a plain register. Outside a schedule, ``RO_OCCUPANCY`` and
+causes of the accept are taken bit by bit as described under Monitoring.
+``RO_WATERMARK`` is read and written as a plain register, and ``throttle`` is
+worked out twice, once with written marks applied to the occupancy from the
+cycle after the write and once from the cycle after that. It is pinned down
+only where both give one level. A reset restores the marks at once. A count of
+``RO_THROTTLE_COUNT`` over a slot start whose level only the two placements
+leave open is written as either count. Outside a schedule, ``RO_OCCUPANCY`` and
 ``RO_THROTTLE_COUNT`` follow the stream timing, and an access to them stops
 the generator. A read of the readout range may also be placed in a slot
 block. It is given one to seven wait states, as in the monitoring range, and is
@@ -451,16 +464,22 @@ readout stream depend on the counts, when an access depends on the counts
 before the first key, and when the run with mixed counts gives an access
 other than the value of its own key's count, which would mean that it depends
 on an earlier key. Every access after a keyed one is placed as after seven
-wait states, so that the placement is the same in every run.
+wait states, so that the placement is the same in every run. A blocking read
+can also take ``waits`` lines, so the spy buffer can be read after the stop.
+With a scheduled sink, ``throttle`` is written only in the cycles in which
+every run gives it one level, because a keyed ``RO_WATERMARK`` write moves
+it, and the readout stream must otherwise be the same in every run.
 
 Not yet modelled
 ----------------
 
 The timing of the readout stream beyond the two occupancy bounds, so drops,
 ``throttle``, ``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT`` where the bounds
-disagree, in-block writes to the readout range without a key, in-block
-writes of ``RO_THROTTLE_COUNT`` and ``RO_WATERMARK``, and in-block reads of
-``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT`` without ready pulses.
+disagree, in-block writes to the readout range without a key, and in-block
+reads of ``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT`` without ready pulses.
+An unkeyed monitoring write is still placed from the cycle after its earliest
+completion, so a step of the unit in that cycle is taken as coming before it
+and the read that follows is left open between both orders.
 ``--stim`` does not read the ``force_flags`` and ``irq`` lines, so a
 hand-written stimulus cannot use them.
 
@@ -533,11 +552,15 @@ Top-level tests
        waiting and after the new crossing-zero, for two restarts, then after
        a reset while waiting
    * - ``meet_readout_counts``, ``meet_commit_stop``, ``meet_pattern_hold``,
-       ``meet_hot_release``, ``meet_status``
+       ``meet_hot_release``, ``meet_status``, ``meet_throttle_clear``,
+       ``meet_watermark``, ``meet_monitor_first``
      - clears of the event counters at an accept, ``COMMIT_REQUEST`` in the
        copy cycle of a commit at the stop, ``PATTERN`` at t(N) + 28,
-       ``HOT_CTRL`` at a release, ``STATUS`` inside its windows, listed with
-       the testbench tests
+       ``HOT_CTRL`` at a release, ``STATUS`` inside its windows,
+       ``RO_THROTTLE_COUNT`` cleared and ``RO_WATERMARK`` written at a slot
+       start with ``throttle`` high, the monitoring counters and
+       ``SELFCHECK_STATUS`` cleared in the first cycle of a step's window,
+       listed with the testbench tests
    * - ``monitor_links``, ``monitor_hot``, ``monitor_selfcheck``,
        ``monitor_spy``, ``monitor_inject``, ``monitor_reset``, and the meets
        ``monitor_meet``, ``monitor_meet_spy``, ``monitor_meet_inject``,

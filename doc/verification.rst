@@ -159,7 +159,7 @@ Stimulus
      - after an ``apb`` line, names that access key n (decimal, 1 to
        1,000,000). The testbench records how many wait states it took.
    * - ``waits <n> <w> <data|x> <err>``
-     - after an ``apb`` line, the expected data and ``pslverr`` of that
+     - after an ``apb`` line or a blocking ``read`` line, the expected data and ``pslverr`` of that
        access when key n took w wait states (decimal, 0 to 7). An access with
        ``waits`` lines is checked only against the line of the count seen, and
        a count without a line is an error. The key may be the access itself.
@@ -484,7 +484,10 @@ next start, and ``restart_slot_regs`` passes in both builds with ``make test``.
 The five meet tests with keyed accesses (``meet_readout_counts``,
 ``meet_commit_stop``, ``meet_pattern_hold``, ``meet_hot_release`` and
 ``meet_status``) came after that run and were run only with ``make test``, in
-both builds.
+both builds. So were ``meet_throttle_clear``, ``meet_watermark`` and
+``meet_monitor_first``, added later, and ``monitor_meet_spy`` after its arming
+writes were keyed. ``meet_watermark`` fails in both builds and is listed in
+``dv/known_failures.txt``.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -612,9 +615,15 @@ Top-level tests
      - every read within the values that the two orders allow
      - pass, 28.4 s
    * - ``monitor_meet_spy``
-     - an arming write swept over nine cycles around a test-pulse sample
-     - each capture as the model gives it for its order
-     - pass, 21.3 s
+     - a keyed arming write swept over nine cycles before a test-pulse
+       sample, so that with any count of one to seven wait states one point
+       completes in the cycle of the sample. The spy buffer is read after the
+       stop
+     - each capture as the model gives it for the wait states seen: the pulse
+       counted when the write completes before its sample and left out when
+       the write completes in that cycle or later, so the capture starts
+       after the next pulse
+     - pass (``make test``)
    * - ``monitor_meet_inject``
      - ``INJECT_CTRL.ENABLE`` set and cleared 9 to 0 cycles before t(N) of a
        test-pulse crossing
@@ -909,6 +918,42 @@ Top-level tests
        exact (28), and every read inside one checked on the bits that the
        window leaves fixed (30)
      - pass (``make test``)
+   * - ``meet_throttle_clear``
+     - L 1 and W 1, marks H 3 and Lw 2, two one-beat events held and the
+       stream held except in ready pulses. Fifteen points, each an accept
+       that takes ``throttle`` high and a pulse at phase 3 of the next slot k
+       that takes it low again, so ``throttle`` is high at t(k) alone. A
+       keyed clear of ``RO_THROTTLE_COUNT`` is set up 9 cycles before to 5
+       after t(k), so that with any count one point completes at t(k) + 1,
+       and the count is read in slot k + 1
+     - each read as the model gives it for the wait states seen: 1 after a
+       clear completing by t(k) + 1, 0 after one from t(k) + 6, and 0 or 1
+       (all other bits checked) in between. ``throttle`` exact in every
+       cycle, every event exact
+     - pass (``make test``)
+   * - ``meet_watermark``
+     - L 1 and W 1, eleven one-beat events held and the stream held except in
+       ready pulses. Eleven points, each a keyed ``RO_WATERMARK`` write that
+       lowers H to the occupancy, set up 12 to 2 cycles before t(k), so that
+       with any count one point completes at t(k) − 3, t(k) − 2 and t(k) − 1.
+       A pulse in slot k + 1 sends one event, so ``throttle`` falls under the
+       new Lw. ``RO_THROTTLE_COUNT`` is read after slot k + 1 and then cleared
+     - each read as the model gives it for the wait states seen: 2 when the
+       write completes by t(k) − 3, 1 from t(k) − 1, and 1 or 2 at t(k) − 2,
+       ``throttle`` exact wherever every count gives one level
+     - fail: ``throttle`` rises in the cycle after the write completes, one
+       cycle before the specification allows (9 cycles), and two reads count
+       one slot too many
+   * - ``meet_monitor_first``
+     - the clearing writes of ``monitor_meet`` across the steps of the three
+       link counters, ``EG_RATE[1]``, ``JET_RATE``, ``SELFCHECK_COUNT`` and
+       ``SELFCHECK_STATUS``, each keyed, so that with any count one point
+       completes in the first cycle of the step's window (t(N) + 21 or
+       t(N) + 41)
+     - each read as the model gives it for the wait states seen, with the
+       step kept by a clear in the first cycle of its window (49 points) and
+       taken by one after the window, every frame exact
+     - pass (``make test``)
    * - ``soak``
      - a working day in two runs of 2,400 and 1,600 crossings: occupancy
        shifts, retunes, link faults, accepts with ``random`` ready,
@@ -1022,7 +1067,7 @@ written with ``--geometry reduced``.
    * - ``monitor_meet_spy``
      - the full-build case at reduced size
      - as in the full build
-     - pass, 10.0 s
+     - pass (``make test``)
    * - ``monitor_meet_inject``
      - the full-build case at reduced size
      - as in the full build
@@ -1101,11 +1146,12 @@ written with ``--geometry reduced``.
    * - ``meet_start``, ``meet_counts``, ``meet_reset_access``,
        ``meet_reset_drain``, ``meet_commit_copy``, ``meet_irq_first``,
        ``meet_readout_counts``, ``meet_commit_stop``, ``meet_pattern_hold``,
-       ``meet_hot_release``, ``meet_status``
+       ``meet_hot_release``, ``meet_status``, ``meet_throttle_clear``,
+       ``meet_watermark``, ``meet_monitor_first``
      - the full-build cases at reduced size, the derandomizer of
        ``meet_readout_counts`` filled by 16 window errors
      - as in the full build
-     - as in the full build
+     - as in the full build, ``meet_watermark`` failing the same way
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
@@ -2895,12 +2941,15 @@ Simulation limits
        states. A read is exact where the order is pinned and is otherwise
        compared on the bits that both orders agree on. A wrong winner in the
        meet cycle itself cannot be seen for the same ``IRQ_STATUS`` bit, for
-       counters and ``SELFCHECK_STATUS``, or for ``INJECT_CTRL`` and
-       ``INJECT_SELECT`` at t(N), except where a control write completes in
+       the monitoring causes of ``IRQ_STATUS``, or for ``INJECT_CTRL`` and
+       ``INJECT_SELECT`` at t(N), except where a write completes in
        the first cycle of the window (``meet_irq_first`` for five
        ``IRQ_STATUS`` causes, ``meet_counts`` for the three control
-       counters). ``irq`` is checked in every pinned cycle only in the four
-       ``monitor_meet_irq`` tests and ``restart_stop_irq``.
+       counters, ``meet_readout_counts`` and ``meet_throttle_clear`` for the
+       readout counters, ``meet_monitor_first`` for the link, rate and
+       self-check counters and ``SELFCHECK_STATUS``). ``irq`` is checked in
+       every pinned cycle only in the four ``monitor_meet_irq`` tests and
+       ``restart_stop_irq``.
    * - Meets checked in part
      - A monitoring or readout access may take one to seven wait states, so
        the meets with such a write are made by keyed accesses. Each write is
@@ -2913,22 +2962,39 @@ Simulation limits
        ``meet_readout_counts`` clears the three event counters in the first
        cycle of an accept's window and after it, but a clear at t(s) + 2 to
        t(s) + 4 is checked only as 0 or 1, because the specification places
-       the step anywhere from t(s) + 1 to t(s) + 4. ``RO_THROTTLE_COUNT`` is
-       still cleared only while the slot waits, because the model pins the
-       count of a running slot only where ``throttle`` is known in every
-       cycle, and ``RO_WATERMARK`` is not written while the slot runs.
-       ``meet_pattern_hold`` and ``meet_hot_release`` make the ``PATTERN``
-       write at t(N) + 28 and the ``HOT_CTRL`` write at a release.
+       the step anywhere from t(s) + 1 to t(s) + 4. In the same way
+       ``meet_throttle_clear`` clears ``RO_THROTTLE_COUNT`` at t(k) + 1 of a
+       slot k with ``throttle`` high and after t(k) + 5, and a clear at
+       t(k) + 2 to t(k) + 5 is checked only as 0 or 1. ``meet_watermark``
+       writes ``RO_WATERMARK`` to complete three, two and one cycles before
+       a slot start, and because the marks apply from c + 1 or c + 2, only
+       the first and the last are pinned. Only writes that lower the marks
+       at a steady occupancy, so that ``throttle`` rises, are made.
+       ``meet_monitor_first`` clears the link counters, two rate
+       counters, ``SELFCHECK_COUNT`` and ``SELFCHECK_STATUS`` in the first
+       cycle of a step's window. A clear later inside the window is checked
+       only on the bits both orders share, and the monitoring causes of
+       ``IRQ_STATUS`` are not keyed. ``meet_pattern_hold`` and
+       ``meet_hot_release`` make the ``PATTERN`` write at t(N) + 28 and the
+       ``HOT_CTRL`` write at a release.
        ``meet_status`` reads ``STATUS`` inside its windows, where only the
        bits that no window covers are checked. ``meet_commit_stop`` writes
        ``COMMIT_REQUEST`` in the copy cycle of a commit made at the stop of a
        drained slot. The copy cycle of a commit started by a request while the
        slot waits or is stopped cannot be met at the ports, because the copy
        follows the completing write by one cycle and the next access completes
-       two cycles after it at the earliest. An arming ``SPY_CTRL`` write that
-       meets a test-pulse sample is taken with both outcomes
-       (``monitor_meet_spy``) and is not keyed. Accesses held through a reset
-       (``meet_reset_access``) are made only while the slot waits.
+       two cycles after it at the earliest. ``monitor_meet_spy`` keys an
+       arming ``SPY_CTRL`` write that completes in the cycle of a test-pulse
+       sample. An arming write meeting an immediate trigger at phase 0 or a
+       link-error release is not keyed. A write at the last recorded word of
+       a capture cannot be placed, because that word is recorded somewhere in
+       a window of ten cycles. An ``INJECT_CTRL`` or ``INJECT_SELECT`` write
+       at t(N) is not keyed, because the frames would then depend on the
+       wait states, which the keyed runs do not allow. An
+       unkeyed monitoring write is still placed by the model from the cycle
+       after its earliest completion, so its reads allow both orders in that
+       cycle. Accesses held through a reset (``meet_reset_access``) are made
+       only while the slot waits.
    * - Monitoring reads
      - Interrupt and monitoring behaviour is checked only through the reads
        and ``irq`` lines that a case contains, and the monitoring cases rely

@@ -8,7 +8,7 @@ from . import traffic
 from .case import Case
 from .chip import OPEN_READOUT, Control, ModelError, expect
 from .stim import DONT_CARE
-from .readout import (ACCEPT_SETTLE, COUNTER_MAX, RO_ACCEPT_COUNT, RO_DROP_COUNT, RO_OCCUPANCY,
+from .readout import (ACCEPT_SETTLE, RO_ACCEPT_COUNT, RO_DROP_COUNT, RO_OCCUPANCY,
                       RO_THROTTLE_COUNT, RO_WATERMARK, RO_WINDOW_ERROR_COUNT, Held, Readout,
                       ReadoutModel, Ready, Schedule, expect_read)
 
@@ -213,21 +213,16 @@ class PulseReadout(Readout):
                                      f"{span.min()} to {span.max()} crossings")
                 expect_read(access, int(span[0, 0]))
                 continue
-            since = self.throttle_count_start(first)
-            counted = [phase for phase in phases if since <= phase < last]
-            levels = [self.pinned(phase) for phase in counted]
-            if None in levels:
-                raise ModelError(f"cycle {first}: {name} counts a slot whose throttle is not "
-                                 "pinned down")
-            recent = [level for phase, level in zip(counted, levels)
-                      if phase > first - ACCEPT_SETTLE]
+            counted = self.throttle_counted(phases, first, last)
+            value = self.throttle_value(first, counted)
+            recent = [level != 0 for phase, level, _ in counted if phase > first - ACCEPT_SETTLE]
             if any(recent) and getattr(access, "optional", False):
                 access.data = DONT_CARE
                 continue
             if any(recent):
                 raise ModelError(f"cycle {first}: the read of {name} may meet a step of the "
                                  "count")
-            expect_read(access, min(sum(levels), COUNTER_MAX))
+            expect_read(access, value)
 
 
 class HeldControl(Control):

@@ -1,8 +1,11 @@
 import copy
 
+import numpy as np
+
 from . import geometry as geo
 from . import monitor as mon
 from . import regs
+from . import traffic
 from .chip import Model, ModelError
 from .gen_meet import accesses
 from .gen_monitor import helpers, new_case, stop
@@ -51,12 +54,18 @@ def keyed_runs(case, run):
     mixed_model = run(mixed)
 
     first = stims[0][2]
-    for _, _, model in stims[1:] + [(0, None, mixed_model)]:
+    models = [model for _, _, model in stims] + [mixed_model]
+    for model in models[1:]:
         if model.obj_lines() != first.obj_lines():
             raise ModelError(f"{case.name}: the object frames depend on the wait states")
         readout = getattr(model, "readout", None)
-        if readout is not None and readout.lines() != first.readout.lines():
+        if readout is not None and stream_lines(readout) != stream_lines(first.readout):
             raise ModelError(f"{case.name}: the readout stream depends on the wait states")
+
+    # throttle is checked only in the cycles in which every run gives it one level
+    if getattr(first, "readout", None) is not None and first.readout.throttle is not None:
+        levels = np.concatenate([model.readout.throttle[1] for model in models])
+        first.readout.throttle = (first.readout.throttle[0], levels)
 
     keyed = fixed = 0
     key = None
@@ -108,6 +117,15 @@ def keyed_runs(case, run):
                       f"{keyed} accesses checked by the wait states of their key, {fixed} the "
                       "same for every count")
     return first
+
+
+def stream_lines(readout):
+    """The readout lines of a run, without the throttle levels of a scheduled sink, which a
+    watermark write may move."""
+    lines = readout.lines()
+    if readout.throttle is None:
+        return lines
+    return [line for line in lines if not line.startswith("throttle_cycles")]
 
 
 def plain_pair(result):
@@ -499,4 +517,238 @@ def meet_status():
     case.notes.append(f"STATUS read across a start, a resync commit, a deferral, a deferred "
                       f"commit, a drain start, a stop and a commit while waiting: {pinned} "
                       f"reads exact, {open_reads} checked on the bits outside their windows")
+    return case
+
+
+# clearing writes of RO_THROTTLE_COUNT and RO_WATERMARK writes against a slot start with
+# throttle high, the stream held all along except in ready pulses
+
+def pulse_runner(case):
+    from .gen_cycle import HeldModel, PulseReadout
+
+    def run(stimulus):
+        readout = PulseReadout(copy.deepcopy(case.readout.ready))
+        model = HeldModel(stimulus, readout, case.library).run()
+        model.readout = readout
+        return model
+    return run
+
+
+def pulse_plan(name, seed, high, low, base):
+    """The marks set and the slot started, with base one-beat events accepted in the first
+    blocks of the plan. Gives the case, the plan and its first free block."""
+    from .gen_cycle import marks, pulse_case
+    from .gen_readout import readout_value
+    from .readout import RO_WATERMARK
+
+    # L 1 puts every window in error, so each event is one beat and counts one crossing
+    case = pulse_case(name, seed, {regs.READOUT: readout_value(1, 1)})
+    case.stim.write(RO_WATERMARK, marks(high, low))
+    case.stim.read(RO_WATERMARK, marks(high, low), 0)
+    case.stim.idle(4)
+    plan = Points(case)
+    plan.fc[0] = CROSSING_ZERO
+    for number in range(base):
+        plan.fc[2 + 3 * number] = ACCEPT
+    return case, plan, 3 * base + 2
+
+
+def pulse_run(case, plan, count, pulses):
+    """The planned blocks with a ready pulse at each (block, phase), a stop, reads while the
+    slot waits, and the keyed runs of the model."""
+    from .gen_cycle import pulse_at
+    from .gen_readout import blocks, stop_slot, waiting_blocks
+    from .readout import RO_OCCUPANCY, RO_THROTTLE_COUNT, RO_WATERMARK
+
+    first = blocks(case)
+    plan.emit(count, (traffic.noise(case.rng, traffic.empty(), 0.02, top=3)
+                      for _ in range(count)))
+    for block, phase in pulses:
+        pulse_at(case, first + block, phase)
+    stop_slot(case, case.rng)
+
+    # the events still held leave in pulses while the slot waits
+    accepts = sum(fc == ACCEPT for fc in plan.fc.values())
+    for number in range(accepts - len(pulses)):
+        waiting_blocks(case, 1)
+        pulse_at(case, blocks(case) - 1, 3 + number % 5)
+    waiting_blocks(case, 2)
+    case.readout.ready.holds = ((0, blocks(case)),)
+    for address in (RO_OCCUPANCY, RO_THROTTLE_COUNT, RO_WATERMARK):
+        case.stim.read(address)
+    case.stim.end(24)
+    model = keyed_runs(case, pulse_runner(case))
+    case.readout = model.readout
+    if model.readout.schedule.taken != accepts:
+        raise ModelError(f"{case.name}: {model.readout.schedule.taken} of {accepts} pulses "
+                         "send an event")
+    return model
+
+
+def outcomes(read):
+    """Every expectation of a read over the wait counts of its key."""
+    if read.by_waits is None:
+        return {plain(read.data)}
+    return {plain(data) for data, _ in read.by_waits.values()}
+
+
+def check_meets(name, points, setup, value):
+    """With every count w, the read after the write set up at setup(w) cycles from t(k) gives
+    value."""
+    reads = dict(points)
+    for waits in range(1, mon.MAX_WAITS + 1):
+        read = reads[setup(waits)]["apb"]
+        data = read.by_waits[waits][0] if read.by_waits else read.data
+        if data != value:
+            raise ModelError(f"{name}: the read after the write completing in the meet cycle "
+                             f"with {waits} wait states gives {data}, not {value}")
+
+
+@test
+def meet_throttle_clear():
+    from .readout import RO_THROTTLE_COUNT
+
+    # H base + 1 and Lw base: each accept takes throttle high and the pulse of the next block
+    # takes it low again, so one slot start k of each point has it high
+    base = 2
+    case, plan, block = pulse_plan("meet_throttle_clear", 142, base + 1, base, base)
+    offsets = range(-9, 6)
+    spacing = 4
+    pulses = []
+    points = []
+    for offset in offsets:
+        plan.fc[block] = ACCEPT
+        meet = block + 1
+        pulses.append((meet, 3))
+        plan.access(meet, offset, "write", RO_THROTTLE_COUNT, keyed=True)
+        read = plan.access(meet + 1, 5, "read", RO_THROTTLE_COUNT)
+        points.append((offset, read))
+        block += spacing
+    model = pulse_run(case, plan, block + 2, pulses)
+
+    # a clear completing at t(k) + 1 or earlier keeps the count of slot k, one after t(k) + 5
+    # takes it, and one in between may do either
+    check_meets(case.name, points, lambda waits: -waits, 1)
+    readout = model.readout
+    starts = model.timeline.block_start
+    kept = taken = either = 0
+    for _, read in points:
+        seen = outcomes(read["apb"])
+        kept += 1 in seen
+        taken += 0 in seen
+        either += any(isinstance(value, tuple) for value in seen)
+    if not (kept and taken and either):
+        raise ModelError("meet_throttle_clear: the sweep misses an outcome")
+    high = sum(readout.pinned(start) == 1 for start in starts)
+    case.notes.append(f"RO_THROTTLE_COUNT cleared {offsets[0]} to {offsets[-1]} cycles from the "
+                      f"setup of t(k) of a slot k with throttle high, marks H {base + 1} and Lw "
+                      f"{base}, {high} slot starts with throttle high, reads giving 1 for "
+                      f"{kept}, 0 for {taken} and either for {either} sweep points")
+    return case
+
+
+@test
+def meet_watermark():
+    from .gen_cycle import marks
+    from .readout import RO_THROTTLE_COUNT, RO_WATERMARK
+
+    # Each point holds one event more than the next. Its write lowers the marks to H at the
+    # occupancy, so throttle rises, and the pulse of the next block sends one event, so it
+    # falls again under the new Lw. The write is swept so that with any count it completes
+    # three, two and one cycles before t(k).
+    offsets = range(-12, -1)
+    spacing = 5
+    held = len(offsets)
+    case, plan, block = pulse_plan("meet_watermark", 143, held + 1, held, held)
+    pulses = []
+    points = []
+    for number, offset in enumerate(offsets):
+        occupancy = held - number
+        meet = block + 2
+        plan.access(meet, offset, "write", RO_WATERMARK, marks(occupancy, occupancy - 1),
+                    keyed=True)
+        pulses.append((meet + 1, 2))
+        read = plan.access(meet + 1, 4, "read", RO_THROTTLE_COUNT)
+        plan.access(meet + 2, 4, "write", RO_THROTTLE_COUNT, keyed=True)
+        points.append((offset, read))
+        block += spacing
+    pulse_run(case, plan, block + 2, pulses)
+
+    # slot k + 1 is always counted, and slot k when the marks apply by t(k) - 1
+    check_meets(case.name, points, lambda waits: -4 - waits, 2)
+    check_meets(case.name, points, lambda waits: -2 - waits, 1)
+    either = ("masked", 0, 0xFFFF_FFFC)
+    counts = {}
+    for _, read in points:
+        for value in outcomes(read["apb"]):
+            counts[value] = counts.get(value, 0) + 1
+    if set(counts) != {1, 2, either}:
+        raise ModelError(f"meet_watermark: the reads give {sorted(map(str, counts))}")
+    case.notes.append(f"RO_WATERMARK written {offsets[0]} to {offsets[-1]} cycles from the "
+                      f"setup of t(k), H lowered to the occupancy of {held} down to 1, "
+                      f"RO_THROTTLE_COUNT read after slot k + 1 giving 2 at {counts[2]} sweep "
+                      f"points, 1 at {counts[1]} and either at {counts[either]} for some count")
+    return case
+
+
+# clearing writes of the monitoring counters and SELFCHECK_STATUS in the first cycle of the
+# window of a step
+
+@test
+def meet_monitor_first():
+    from .gen_monitor import Blocks, check_steps, counter_sweeps
+
+    gen = helpers()
+    case = new_case("meet_monitor_first", 144)
+    rng = case.rng
+    menu = gen.menu_settings(rng)
+    case.start(menu)
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    plan = Blocks(case, keyed=True)
+    steps = []
+    counter_sweeps(case, gen, menu, plan, steps)
+    case.stim.end(24)
+    model = keyed_runs(case, lambda stimulus: Model(stimulus).run())
+    check_steps(case, steps)
+
+    # every swept register must read 0 after some clear and the step alone after another
+    values = {}
+    for access in accesses(case.stim):
+        if not access.write and access.by_waits and not access.blocking:
+            values.setdefault(access.addr, set()).update(
+                plain(data) for data, _ in access.by_waits.values())
+    missed = [mon.name(address) for address, seen in values.items()
+              if 0 not in seen or not any(isinstance(value, int) and value for value in seen)]
+    if len(values) != 7 or missed:
+        raise ModelError(f"meet_monitor_first: {len(values)} registers swept, the sweeps of "
+                         f"{', '.join(missed) or 'none'} miss an outcome")
+    # and with the count that puts the clear in the first cycle of the window, the step
+    writes = [access for access in model.timeline.accesses if access.mark]
+    reads = {}
+    mark = None
+    for access in accesses(case.stim):
+        if access.mark:
+            mark = access
+        elif mark is not None and not access.write and access.addr == mark.addr:
+            reads[mark.mark] = access
+            mark = None
+    pinned = 0
+    for (register, block, _), write in zip(steps, writes):
+        first = mon.LINK_FIRST if register < mon.eg_rate(1) else mon.RATE_FIRST
+        waits = model.timeline.block_start[block] + first - write.setup - 1
+        read = reads.get(write.mark)
+        if not 1 <= waits <= mon.MAX_WAITS:
+            continue
+        data = read.by_waits[waits][0] if read is not None and read.by_waits else (
+            read.data if read is not None else None)
+        if not isinstance(data, int) or not data:
+            raise ModelError(f"meet_monitor_first: the clear of {mon.name(register)} in the "
+                             f"first cycle of the window of block {block} is not pinned down")
+        pinned += 1
+    if pinned != mon.MAX_WAITS * len(values):
+        raise ModelError(f"meet_monitor_first: {pinned} clears meet the first cycle")
+    case.notes.append("the clearing writes of monitor_meet for the link counters, the rate "
+                      "counters, SELFCHECK_COUNT and SELFCHECK_STATUS, each keyed, so that with "
+                      "every count one completes in the first cycle of the window of the step")
+    case.notes.append(model.monitor.note())
     return case

@@ -6,7 +6,7 @@ from . import regs
 from . import traffic
 from . import physics
 from .case import ALL_LINKS, Case
-from .chip import ModelError
+from .chip import Model, ModelError
 
 MONITOR_TESTS = {}
 
@@ -651,22 +651,31 @@ HOT_OFFSETS = range(mon.HOT_FIRST - 9, mon.HOT_LAST)
 class Blocks:
     """Slot blocks planned ahead: traffic, fast commands and actions per block number."""
 
-    def __init__(self, case):
+    def __init__(self, case, keyed=False):
         self.case = case
         self.raw = {}
         self.fc = {}
         self.actions = {}
+        self.keyed = keyed
+        self.keys = 0
 
     def at(self, block, action):
         self.actions.setdefault(block, []).append(action)
 
     def access(self, block, offset, kind, address, data=None, err=None):
-        """An access whose setup cycle is offset cycles after the start of the block."""
+        """An access whose setup cycle is offset cycles after the start of the block. With
+        keyed, every write is a key."""
         block, phase = block + offset // geo.PHASES, offset % geo.PHASES
         if kind == "write":
-            self.at(block, lambda slot: self.case.apb_write(slot, phase, address, data, err=err))
+            self.at(block, lambda slot: self.key(
+                self.case.apb_write(slot, phase, address, data, err=err)))
         else:
             self.at(block, lambda slot: self.case.apb_read(slot, phase, address, data, err))
+
+    def key(self, access):
+        if self.keyed:
+            self.keys += 1
+            access.mark = self.keys
 
     def emit(self, default, count, links=ALL_LINKS):
         """The planned blocks, numbered from the next block of the case."""
@@ -742,16 +751,10 @@ def sweep(registers, offsets):
     return [(register, offset) for offset in offsets for register in registers]
 
 
-@test
-def monitor_meet():
-    gen = helpers()
-    case = new_case("monitor_meet", 107)
+def counter_sweeps(case, gen, menu, plan, steps):
+    """Clearing writes swept across the steps of the link counters, the rate counters and the
+    self-check, each section ending with a stop."""
     rng = case.rng
-    menu = gen.menu_settings(rng)
-    case.start(menu)
-    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
-    plan = Blocks(case)
-    steps = []
 
     # link counters: a fault on each link in two crossings, a crossing-zero after them that
     # realigns the down link, and a clearing write swept across the second fault
@@ -813,6 +816,19 @@ def monitor_meet():
     stop(case, traffic.empty())
     read_all(case, [mon.SELFCHECK_STATUS, mon.SELFCHECK_COUNT] + rates())
 
+
+@test
+def monitor_meet():
+    gen = helpers()
+    case = new_case("monitor_meet", 107)
+    rng = case.rng
+    menu = gen.menu_settings(rng)
+    case.start(menu)
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    plan = Blocks(case)
+    steps = []
+    counter_sweeps(case, gen, menu, plan, steps)
+
     # hot towers: with a window of one crossing every crossing updates the map, and a
     # HOT_CTRL write of the same value swept across the update of one crossing decides only
     # whether that update is made. Tower 0 is active in every crossing and one other tower in
@@ -855,13 +871,17 @@ def monitor_meet():
 
 @test
 def monitor_meet_spy():
+    from .gen_meet_waits import keyed_runs
+
     gen = helpers()
     case = new_case("monitor_meet_spy", 110)
     rng = case.rng
     case.start(gen.menu_settings(rng))
 
     # spy buffer: an arming write for a test pulse swept across the sample of one, so the
-    # capture starts after that pulse or after the next one, three slots later
+    # capture starts after that pulse or after the next one, three slots later. Each write is
+    # keyed, and with w wait states the write set up at phase 8 - w completes in the cycle of
+    # the sample, which does not count.
     for phase in range(geo.PHASES):
         control = spy_control(1, 1, 3 * phase % geo.LINKS)
         case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
@@ -869,7 +889,8 @@ def monitor_meet_spy():
                   "test pulse")
         case.slot(gen.moderate(rng))
         slot = case.slot(gen.moderate(rng))
-        case.apb_write(slot, phase, mon.SPY_CTRL, control, err=0)
+        write = case.apb_write(slot, phase, mon.SPY_CTRL, control, err=0)
+        write.mark = phase + 1
         for number in range(22):
             case.slot(gen.moderate(rng), fc=TEST_PULSE if number in (0, 3) else 0)
         stop(case, gen.moderate(rng))
@@ -877,9 +898,22 @@ def monitor_meet_spy():
         read_all(case, [mon.SPY_DATA + 4 * index for index in range(mon.SPY_WORDS)])
 
     case.stim.end(24)
-    done(case)
-    case.notes.append("arming writes set up 9 to 1 cycles before the sample of a test pulse, "
-                      "input links from base 0, 3, 6 and on")
+    model = keyed_runs(case, lambda stimulus: Model(stimulus).run())
+    if model.monitor.branches[1:]:
+        raise ModelError("monitor_meet_spy: a keyed arming write leaves a trigger open")
+
+    # with every count, the write set up at phase 8 - w is the last whose pulse is left out
+    pulses = sorted(cycle for cycle, value in model.timeline.fast.items()
+                    if value & TEST_PULSE)
+    met = 0
+    for write in (access for access in model.timeline.accesses if access.mark):
+        sample = min(cycle for cycle in pulses if cycle > write.setup)
+        met += sample - write.setup - 1 in range(mon.min_waits(write.addr), mon.MAX_WAITS + 1)
+    if met != mon.MAX_WAITS:
+        raise ModelError(f"monitor_meet_spy: {met} writes can complete in the cycle of a sample")
+    case.notes.append(f"arming writes set up 9 to 1 cycles before the sample of a test pulse, "
+                      "input links from base 0, 3, 6 and on, each write keyed")
+    case.notes.append(model.monitor.note())
     return case
 
 

@@ -675,6 +675,10 @@ class Monitor:
         if not access.write:
             return
         first, last = access.access + 1, access.latest + 1
+        if access.waits is not None:
+            # a keyed write is placed in its own cycle, where it comes before a change of the
+            # unit in that cycle, as the meets in one cycle give
+            first = last = access.access
         err = 0
         if entry is None or entry[0] == "RO":
             err = 1
@@ -893,10 +897,11 @@ class Monitor:
             self.set(SPY_CTRL, first, last, value, write=True)
 
     def after_arming(self, cycle, what):
-        """Whether an event at cycle comes after the arming write completes. Where the write
-        may complete in the cycle of the event or after it, the branch decides."""
+        """Whether an event at cycle comes after the arming write completes. An event in the
+        cycle of the completion does not count. Where the write may complete before the event
+        or in its cycle or after it, the branch decides."""
         early, late = self.spy["at"]
-        if early <= cycle <= late:
+        if early < cycle <= late:
             key = (what, cycle)
             if key not in self.decisions:
                 self.open.append(key)

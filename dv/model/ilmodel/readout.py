@@ -63,6 +63,9 @@ def watermark_reset():
 ACCEPT_SETTLE = 6
 ACCEPT_FIRST, ACCEPT_LAST = 1, 4
 
+# RO_THROTTLE_COUNT counts slot k in one cycle of t(k) + 1 to t(k) + 5
+THROTTLE_FIRST, THROTTLE_LAST = 1, 5
+
 
 @dataclass
 class Event:
@@ -119,7 +122,7 @@ class Readout:
         self.schedule = None
         self.kept = []
         self.mark_changes = [(0, watermark_reset())]
-        self.throttle_clears = [0]
+        self.throttle_clears = []
         self.late_reads = []
         self.throttle = None
         self.trial = False
@@ -338,10 +341,10 @@ class Readout:
                 return 0
             if self.schedule is None:
                 raise StimulusError(f"cycle {cycle}: RO_THROTTLE_COUNT is not modelled")
-            if self.control.state != "waiting":
+            if self.control.state != "waiting" and not self.pinned_access(cycle):
                 raise StimulusError(f"cycle {cycle}: RO_THROTTLE_COUNT is cleared while the "
-                                    "slot runs")
-            self.throttle_clears.append(cycle + 1)
+                                    "slot runs by an access without pinned wait states")
+            self.throttle_clears.append(cycle)
             return 0
         return 1
 
@@ -382,8 +385,11 @@ class Readout:
         for delay in (0, 1):
             high_mark = np.zeros(end + 1, dtype=np.int64)
             low_mark = np.zeros(end + 1, dtype=np.int64)
-            for cycle, value in self.mark_changes:
-                cycle += delay if cycle else 0
+            # a reset restores the marks at once, a write from either of two cycles
+            changes = [(cycle, value, True) for cycle, value in self.mark_changes]
+            changes += [(first, watermark_reset(), False) for first in self.reset_starts]
+            for cycle, value, written in sorted(changes):
+                cycle += delay if written and cycle else 0
                 high_mark[cycle:] = value & 0xFF
                 low_mark[cycle:] = value >> 16 & 0xFF
             for bound in (0, 1):
@@ -405,6 +411,16 @@ class Readout:
             return None
         return int(levels[0])
 
+    def marks_open(self, cycle):
+        """Whether throttle of a cycle is open only because a watermark write applies from
+        either of two cycles, the stream timing giving one level for each."""
+        levels = self.throttle[1][:, cycle].reshape(-1, 2)
+        return bool((levels[:, 0] == levels[:, 1]).all() and (levels != levels[0, 0]).any())
+
+    def pinned_access(self, cycle):
+        return any(access.access == cycle and access.write and access.waits is not None
+                   for access in self.timeline.accesses)
+
     def fill_late_reads(self):
         occupancy = self.throttle[0]
         reads = {access.access: access for access in self.timeline.accesses
@@ -419,23 +435,48 @@ class Readout:
                                         f"{span.min()} to {span.max()} crossings")
                 value = int(span[0, 0])
             else:
-                since = self.throttle_count_start(cycle)
-                counted = [phase for phase in phases if since <= phase < cycle]
-                if counted and counted[-1] > cycle - ACCEPT_SETTLE:
+                counted = self.throttle_counted(phases, cycle, cycle)
+                if counted and counted[-1][0] > cycle - ACCEPT_SETTLE:
                     raise StimulusError(f"cycle {cycle}: RO_THROTTLE_COUNT read right after a "
                                         "slot start")
-                levels = [self.pinned(phase) for phase in counted]
-                if None in levels:
-                    raise StimulusError(f"cycle {cycle}: RO_THROTTLE_COUNT counts a slot whose "
-                                        "throttle is not pinned down")
-                value = min(sum(levels), COUNTER_MAX)
+                value = self.throttle_value(cycle, counted)
             expect_read(reads[cycle], value)
 
-    def throttle_count_start(self, cycle):
-        """Cycle from which RO_THROTTLE_COUNT counts slot starts for a read at cycle, after the
-        last clearing write or reset."""
-        return max([clear for clear in self.throttle_clears if clear <= cycle]
-                   + [end for _, end in self.timeline.resets if end <= cycle])
+    def throttle_counted(self, phases, first, last):
+        """Slot starts that RO_THROTTLE_COUNT may have counted for a read completing in first
+        to last, since the last reset, each with its level and whether the last clearing write
+        before the read may have taken its step.
+
+        A clear completing in cycle c keeps the step of slot k when c is t(k) + 1 or earlier,
+        because a step in the cycle of the clear is counted, and takes it when c is after
+        t(k) + 5. In between either can happen."""
+        since = max([0] + [end for _, end in self.timeline.resets if end <= first])
+        clear = max((done for done in self.throttle_clears if since <= done < first),
+                    default=None)
+        counted = []
+        for phase in phases:
+            if not since <= phase < last:
+                continue
+            if clear is not None and clear > phase + THROTTLE_LAST:
+                continue
+            open_step = clear is not None and clear > phase + THROTTLE_FIRST
+            counted.append((phase, self.pinned(phase), open_step))
+        return counted
+
+    def throttle_value(self, cycle, counted):
+        """The count from the slot starts counted, a range where a level or a step is open.
+        A level is only left open by a watermark write that may apply from either cycle."""
+        low = high = 0
+        for phase, level, open_step in counted:
+            if level is None and not self.marks_open(phase):
+                raise StimulusError(f"cycle {cycle}: RO_THROTTLE_COUNT counts a slot whose "
+                                    "throttle depends on the stream timing")
+            if level == 0:
+                continue
+            high += 1
+            low += int(level == 1 and not open_step)
+        low, high = min(low, COUNTER_MAX), min(high, COUNTER_MAX)
+        return low if low == high else Masked(range(low, high + 1))
 
     def sent(self):
         """Events that are sent, those that may be dropped included."""

@@ -112,7 +112,7 @@ class Stimulus:
             if isinstance(item, Slot):
                 lines.extend(_render_slot(item))
             elif isinstance(item, Apb):
-                lines.append(_render_blocking(item))
+                lines.extend(_render_blocking(item))
             elif isinstance(item, Reset):
                 lines.append(f"reset {item.cycles}")
             elif isinstance(item, Idle):
@@ -141,8 +141,12 @@ def _render_keys(access):
 
 
 def _render_blocking(access):
-    if access.by_waits or access.mark:
+    if access.mark:
         raise StimulusError("only an access in a slot block is keyed")
+    return [_render_blocking_line(access)] + _render_keys(access)
+
+
+def _render_blocking_line(access):
     if access.held and access.write:
         return (f"held write {access.addr:04x} {access.data:08x} {access.strb:x} "
                 f"{_value(access.err, 1)}")
