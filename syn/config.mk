@@ -37,7 +37,8 @@ export MACRO_ROWS_HALO_Y = 3
 # The resizer puts buffers on wires above macros, up to 86 um from the nearest
 # row beside the 2048-word macro. Detailed placement may move a cell 100 um
 # instead of its default 27 um, so that it can legalize them (DPL-0036).
-export DETAIL_PLACEMENT_ARGS = -max_displacement 100
+export IL_MAX_DISPLACEMENT = 100
+export DETAIL_PLACEMENT_ARGS = -max_displacement $(IL_MAX_DISPLACEMENT)
 
 # square die from syn/pnr_size.tcl, given to the flow after its synthesis
 export IL_UTILIZATION = 40
@@ -69,7 +70,8 @@ export ROUTING_LAYER_ADJUSTMENT = 0.50
 endif
 
 # clock gates of few flip-flops without a tree of their own (syn/pnr_cts.tcl),
-# hold repair without the flow's buffer limit (syn/pnr_hold.tcl)
+# hold repair without the flow's buffer limit and detailed placement with the
+# same displacement after each repair (syn/pnr_hold.tcl)
 export PRE_CTS_TCL = $(IL_SYN_DIR)/pnr_cts.tcl
 
 # Hold is repaired with 50 ps to spare. Repaired to 0 ps after global routing,
