@@ -16,10 +16,6 @@ module il_esum
   localparam int unsigned CORE = ROWS - 2 * HALO;
   localparam int unsigned PART_ROWS = 4;
   localparam int unsigned PARTS = (CORE + PART_ROWS - 1) / PART_ROWS;
-  localparam int unsigned PART_W = TOWER_ET_W + $clog2(PART_ROWS);
-  localparam int unsigned LANE_TOTAL_W = COLUMN_SUM_W + $clog2(LANES + 1);
-  localparam int unsigned PRODUCT_W = COLUMN_SUM_W + 1 + TRIG_W;
-  localparam int unsigned ROUNDED_W = PRODUCT_W - ROUND_SHIFT;
   localparam int unsigned CORE_INDEX_W = $clog2(FULL_CORE);
   localparam int unsigned FIRST_GROUP = HALO / COLUMNS_PER_WORD;
   localparam int unsigned LAST_GROUP = (HALO + CORE - 1) / COLUMNS_PER_WORD;
@@ -49,7 +45,41 @@ module il_esum
     end
   endfunction
 
+  function automatic logic [LANES-1:0] core_lane_set();
+    core_lane_set = '0;
+    for (int group = 0; group < PAYLOAD_WORDS; group++) begin
+      core_lane_set = core_lane_set | core_lanes(WORD_INDEX_W'(group));
+    end
+  endfunction
+
+  function automatic int unsigned beat_lane_count();
+    beat_lane_count = 0;
+    for (int group = 0; group < PAYLOAD_WORDS; group++) begin
+      if ($countones(core_lanes(WORD_INDEX_W'(group))) > beat_lane_count) begin
+        beat_lane_count = $countones(core_lanes(WORD_INDEX_W'(group)));
+      end
+    end
+  endfunction
+
+  // bits needed by a sum of that many tower ETs
+  function automatic int unsigned sum_width(input int unsigned towers);
+    return $clog2(longint'(towers) * (2 ** TOWER_ET_W - 1) + 1);
+  endfunction
+
   localparam logic [PAYLOAD_WORDS-1:0] CORE_GROUPS = core_group_set();
+  localparam logic [LANES-1:0] CORE_LANES = core_lane_set();
+  localparam int unsigned BEAT_LANES = beat_lane_count();
+
+  // sum widths
+  localparam int unsigned PART_W = sum_width(PART_ROWS < CORE ? PART_ROWS : CORE);
+  localparam int unsigned COLUMN_W = sum_width(CORE);
+  localparam int unsigned LANE_TOTAL_W = sum_width(BEAT_LANES * CORE);
+  localparam int unsigned PRODUCT_W = COLUMN_W + 1 + TRIG_W;
+  localparam int unsigned ROUNDED_W = PRODUCT_W - ROUND_SHIFT;
+
+  if (COLUMN_W > COLUMN_SUM_W) begin : g_column_check
+    $error("column sums of %0d rows need %0d bits, more than %0d", CORE, COLUMN_W, COLUMN_SUM_W);
+  end
 
   // stage 1: threshold and first adder level
 
@@ -60,8 +90,10 @@ module il_esum
 
   assign threshold = cfg.bank[tower.tag.epoch].sum_threshold;
 
+  // CORE_LANES repeats what core_lanes() gives for every group, as a constant,
+  // so that synthesis drops the flags of a lane without core columns
   always_comb begin
-    live_in = core_lanes(tower.group) & ~tower.column_et_zero;
+    live_in = core_lanes(tower.group) & CORE_LANES & ~tower.column_et_zero;
     for (int lane = 0; lane < LANES; lane++) begin
       saturated_in[lane] = 1'b0;
       for (int part = 0; part < PARTS; part++) begin
@@ -96,20 +128,17 @@ module il_esum
       live_1 <= live_in;
       saturated_1 <= saturated_in & live_in;
     end
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (tower.valid && live_in[lane]) part_1[lane] <= part_in[lane];
-    end
   end
 
   // stage 2: column sums
 
-  logic [LANES-1:0][COLUMN_SUM_W-1:0] column_sum;
+  logic [LANES-1:0][COLUMN_W-1:0] column_sum;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       column_sum[lane] = '0;
       for (int part = 0; part < PARTS; part++) begin
-        column_sum[lane] = column_sum[lane] + COLUMN_SUM_W'(part_1[lane][part]);
+        column_sum[lane] = column_sum[lane] + COLUMN_W'(part_1[lane][part]);
       end
     end
   end
@@ -119,9 +148,7 @@ module il_esum
   logic [WORD_INDEX_W-1:0] group_2;
   logic [LANES-1:0] live_2;
   logic [LANES-1:0] saturated_2;
-  logic [LANES-1:0][COLUMN_SUM_W-1:0] column_sum_2;
-  logic [LANES-1:0][TRIG_W-1:0] cos_factor_2;
-  logic [LANES-1:0][TRIG_W-1:0] sin_factor_2;
+  logic [LANES-1:0][COLUMN_W-1:0] column_sum_2;
 
   always_ff @(posedge clk) begin
     if (valid_1) begin
@@ -132,26 +159,9 @@ module il_esum
     end
   end
 
-  // The factors load with their column sum, so both multiplier operands hold
-  // still through quiet columns. Data read behind a live flag or the first
-  // beat is reset, so no start-up X reaches the adders.
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (rst) begin
-        column_sum_2[lane] <= '0;
-        cos_factor_2[lane] <= '0;
-        sin_factor_2[lane] <= '0;
-      end else if (valid_1 && live_1[lane]) begin
-        column_sum_2[lane] <= column_sum[lane];
-        cos_factor_2[lane] <= cfg.bank[tag_1.epoch].cos_factor[core_index(group_1, lane)];
-        sin_factor_2[lane] <= cfg.bank[tag_1.epoch].sin_factor[core_index(group_1, lane)];
-      end
-    end
-  end
-
   // stage 3: cos and sin products on the column sums
 
-  logic [LANES-1:0][COLUMN_SUM_W-1:0] column_seen;
+  logic [LANES-1:0][COLUMN_W-1:0] column_seen;
   logic [LANE_TOTAL_W-1:0] lane_total;
 
   always_comb begin
@@ -178,17 +188,55 @@ module il_esum
       live_3 <= live_2;
       saturated_3 <= |saturated_2;
     end
-    if (valid_2 && |live_2) lane_total_3 <= lane_total;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (valid_2 && live_2[lane]) begin
-        product_x_3[lane] <= $signed({1'b0, column_sum_2[lane]}) * $signed(cos_factor_2[lane]);
-        product_y_3[lane] <= $signed({1'b0, column_sum_2[lane]}) * $signed(sin_factor_2[lane]);
-      end
-    end
     if (rst) begin
       lane_total_3 <= '0;
-      product_x_3  <= '0;
-      product_y_3  <= '0;
+    end else if (valid_2 && |live_2) begin
+      lane_total_3 <= lane_total;
+    end
+  end
+
+  // lane registers
+
+  // A lane that never carries a core column at this geometry has no
+  // registers, because they would never be clocked (lane 1 at 6 by 6).
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    if (CORE_LANES[lane]) begin : g_core
+      logic [TRIG_W-1:0] cos_factor_2;
+      logic [TRIG_W-1:0] sin_factor_2;
+
+      always_ff @(posedge clk) begin
+        if (tower.valid && live_in[lane]) part_1[lane] <= part_in[lane];
+      end
+
+      // The factors load with their column sum, so both multiplier operands
+      // hold still through quiet columns. Data read behind a live flag or the
+      // first beat is reset, so no start-up X reaches the adders.
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          column_sum_2[lane] <= '0;
+          cos_factor_2 <= '0;
+          sin_factor_2 <= '0;
+        end else if (valid_1 && live_1[lane]) begin
+          column_sum_2[lane] <= column_sum[lane];
+          cos_factor_2 <= cfg.bank[tag_1.epoch].cos_factor[core_index(group_1, lane)];
+          sin_factor_2 <= cfg.bank[tag_1.epoch].sin_factor[core_index(group_1, lane)];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          product_x_3[lane] <= '0;
+          product_y_3[lane] <= '0;
+        end else if (valid_2 && live_2[lane]) begin
+          product_x_3[lane] <= $signed({1'b0, column_sum_2[lane]}) * $signed(cos_factor_2);
+          product_y_3[lane] <= $signed({1'b0, column_sum_2[lane]}) * $signed(sin_factor_2);
+        end
+      end
+    end else begin : g_outside
+      assign part_1[lane] = '0;
+      assign column_sum_2[lane] = '0;
+      assign product_x_3[lane] = '0;
+      assign product_y_3[lane] = '0;
     end
   end
 
