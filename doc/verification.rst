@@ -1078,6 +1078,10 @@ from the specification, and binds the unit's checker modules.
        switches with two epochs in flight
      - ΣET, Ex, Ey and saturation against the testbench's sum rules
      - pass, 9.5 s
+   * - ``unit/esum_reduced``
+     - the same at 6 by 6, where lane 1 carries no core column
+     - as ``unit/esum``
+     - pass (``make test``)
    * - ``unit/jet_find``
      - directed jets on the full and the 6 by 6 grid side by side (one
        super-tower, plateaus, saturation, core edge, energy below the e/γ
@@ -2382,19 +2386,19 @@ survived with its waiver.
      - proved equivalent by eqy (43 partitions)
    * - M19
      - esum
-     - ``il_esum.sv:70``
+     - ``il_esum.sv:102``
      - add-to-sub
      - ``unit/esum``
      - killed, test failed
    * - M20
      - esum
-     - ``il_esum.sv:27``
+     - ``il_esum.sv:23``
      - gt-to-ge
      - ``unit/esum``
      - proved equivalent by eqy (69 partitions)
    * - M21
      - esum
-     - ``il_esum.sv:76``
+     - ``il_esum.sv:108``
      - add-to-sub
      - ``unit/esum``
      - killed, test failed
@@ -2452,6 +2456,11 @@ survived with its waiver.
      - and-to-or
      - ``unit/mon``
      - killed, assertion ``spy_consecutive`` failed
+
+The lines of M19, M20 and M21 are those of commit 9b31ccc, where the lines of
+the rows moved. ``scripts/mutants.py --passed`` with esum alone on that commit
+killed M19 and M21 by a failed test and proved M20 equivalent on 75
+partitions.
 
 Two rows carry a waiver. M09 adds a loop pass that reads buffer 3, which
 il_lnk_rx never selects because its buffer index runs 0, 1, 2 from reset, so
