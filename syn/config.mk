@@ -47,7 +47,14 @@ ifneq ($(strip $(IL_DIE)),)
 export DIE_AREA = 0 0 $(IL_DIE) $(IL_DIE)
 export CORE_AREA = $(CORE_MARGIN) $(CORE_MARGIN) $(IL_CORE) $(IL_CORE)
 endif
+# il_out_fmt, placed at 0.60, had one 5 um tile in ten above 70% cell area
+# once the hold and repair buffers were in, and its detailed routing stalled
+# with 2,981 violations. At 0.45 the fullest tile held 54%.
+ifeq ($(IL_BLOCK),il_out_fmt)
+export PLACE_DENSITY ?= 0.45
+else
 export PLACE_DENSITY ?= 0.60
+endif
 
 # routing capacity and overflow, any violation left still fails syn/pnr.sh
 export PRE_GLOBAL_ROUTE_TCL = $(IL_SYN_DIR)/pnr_route.tcl
