@@ -195,6 +195,13 @@ is decided from the next occupancy value, which gives the port timing of the
 specification. ``RO_THROTTLE_COUNT`` counts slot starts whose preceding cycle,
 the port phase 0, had ``throttle`` high.
 
+An ``RO_WATERMARK`` write is taken in its request cycle, one cycle before the
+access completes at the port. The throttle compare reads ``high_mark_q`` and
+``low_mark_q``, copies of the marks that load in the cycle after the write, so
+a write completing in cycle c applies to the occupancy from c + 1 and moves
+``throttle`` from c + 2. Reset sets the copies to the reset marks together
+with the register.
+
 Registers
 ---------
 
@@ -236,6 +243,10 @@ such a register off the group with an enable of its own.
      - ``il_ro_buf_accept``
      - 8
      - an event is kept or a release is due
+   * - ``high_mark_q``, ``low_mark_q``
+     - ``il_ro_buf_regs``
+     - 16
+     - in the cycle after an ``RO_WATERMARK`` write
    * - ``write_pointer``, ``read_pointer``, ``stored``, ``valid``
      - ``il_ro_buf_fifo``, per queue
      - 20
@@ -250,8 +261,9 @@ its four flip-flops stay without a gate. Groups of fewer than eight
 flip-flops with no partner on their enable keep the enable multiplexer: the
 sequencer states, the row and crossing counters of ``il_ro_buf_copy`` and
 ``il_ro_buf_load``, ``available``, ``release_size_q`` and the single-bit flags.
-``make synth BLOCK=il_ro_buf`` puts 33,915 of the 33,979 flip-flops behind one
-of 465 clock gates.
+``make synth BLOCK=il_ro_buf`` put 33,915 of the 33,979 flip-flops behind one
+of 465 clock gates, on the sources before ``high_mark_q``, ``low_mark_q`` and
+their load flag were added. It has not been run since.
 
 Checks
 ------

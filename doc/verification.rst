@@ -486,8 +486,11 @@ The five meet tests with keyed accesses (``meet_readout_counts``,
 ``meet_status``) came after that run and were run only with ``make test``, in
 both builds. So were ``meet_throttle_clear``, ``meet_watermark`` and
 ``meet_monitor_first``, added later, and ``monitor_meet_spy`` after its arming
-writes were keyed. ``meet_watermark`` fails in both builds and is listed in
-``dv/known_failures.txt``.
+writes were keyed. ``meet_watermark`` failed in both builds until
+``il_ro_buf`` was changed to apply written marks one cycle later. It now passes
+in both builds with ``make test``, as do ``unit/ro_buf``, which gained the
+watermark case, and the readout and meet tests that read ``throttle`` or
+``RO_THROTTLE_COUNT``.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -941,9 +944,7 @@ Top-level tests
      - each read as the model gives it for the wait states seen: 2 when the
        write completes by t(k) − 3, 1 from t(k) − 1, and 1 or 2 at t(k) − 2,
        ``throttle`` exact wherever every count gives one level
-     - fail: ``throttle`` rises in the cycle after the write completes, one
-       cycle before the specification allows (9 cycles), and two reads count
-       one slot too many
+     - pass (``make test``)
    * - ``meet_monitor_first``
      - the clearing writes of ``monitor_meet`` across the steps of the three
        link counters, ``EG_RATE[1]``, ``JET_RATE``, ``SELFCHECK_COUNT`` and
@@ -1151,7 +1152,7 @@ written with ``--geometry reduced``.
      - the full-build cases at reduced size, the derandomizer of
        ``meet_readout_counts`` filled by 16 window errors
      - as in the full build
-     - as in the full build, ``meet_watermark`` failing the same way
+     - pass (``make test``)
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
@@ -1248,19 +1249,21 @@ from the specification, and binds the unit's checker modules.
      - every word of every frame from t(N) + 54 against the frame layout
      - pass, 0.4 s
    * - ``unit/ro_buf``
-     - 16 cases: registers at reset, windows before the start, full
+     - 17 cases: registers at reset, windows before the start, full
        occupancy, random backpressure, a full derandomizer, an accept beside a
-       last beat, throttle, L and W changes with accepts pending, window
-       limits, a restart drain, accepts closer than three slots, copies
-       overtaken by writes, zero words, clears meeting increments, a reset in
-       mid-event, an accept in the first cycle after a one-cycle reset
+       last beat, throttle, ``RO_WATERMARK`` writes completing from four
+       cycles before to one after a slot start, L and W changes with accepts
+       pending, window limits, a restart drain, accepts closer than three
+       slots, copies overtaken by writes, zero words, clears meeting
+       increments, a reset in mid-event, an accept in the first cycle after a
+       one-cycle reset
      - every event beat for beat against the predicted event, counters,
        ``throttle`` and the stream rules
-     - pass, 19.2 s
+     - pass (``make test``)
    * - ``unit/ro_buf_reduced``
      - the same cases at reduced size
      - as ``unit/ro_buf``
-     - pass, 0.7 s
+     - pass (``make test``)
    * - ``unit/twr_cal``
      - every code against every factor on both layers, coder corners, the
        second quiet level, random traffic with resets and bank switches
@@ -2969,7 +2972,10 @@ Simulation limits
        writes ``RO_WATERMARK`` to complete three, two and one cycles before
        a slot start, and because the marks apply from c + 1 or c + 2, only
        the first and the last are pinned. Only writes that lower the marks
-       at a steady occupancy, so that ``throttle`` rises, are made.
+       at a steady occupancy, so that ``throttle`` rises, are made at the top
+       level. ``unit/ro_buf`` also raises them so that ``throttle`` falls.
+       Its model follows both cycles from which a write may apply, accepts
+       either level where they differ and then keeps the one the unit showed.
        ``meet_monitor_first`` clears the link counters, two rate
        counters, ``SELFCHECK_COUNT`` and ``SELFCHECK_STATUS`` in the first
        cycle of a step's window. A clear later inside the window is checked

@@ -105,8 +105,8 @@ module il_ro_buf
       .dropped      (dropped),
       .window_error (window_error),
       .throttle_slot(throttle_slot),
-      .high_mark    (high_mark),
-      .low_mark     (low_mark)
+      .high_mark_q  (high_mark),
+      .low_mark_q   (low_mark)
   );
 
   // accepts, occupancy and throttle

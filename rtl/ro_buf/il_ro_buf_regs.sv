@@ -12,8 +12,8 @@ module il_ro_buf_regs
     input  logic                              dropped,
     input  logic                              window_error,
     input  logic                              throttle_slot,
-    output logic            [            7:0] high_mark,
-    output logic            [            7:0] low_mark
+    output logic            [            7:0] high_mark_q,
+    output logic            [            7:0] low_mark_q
 );
 
   localparam int unsigned ADDRESS_WORD_W = APB_ADDR_W - 2;
@@ -37,6 +37,9 @@ module il_ro_buf_regs
   word_t word;
   logic write;
   logic known;
+  logic [7:0] high_mark;
+  logic [7:0] low_mark;
+  logic marks_written;
   counter_t accept_count;
   counter_t drop_count;
   counter_t window_error_count;
@@ -109,6 +112,27 @@ module il_ro_buf_regs
       throttle_count <= count_next(
           throttle_count, write && word == WORD_THROTTLE_COUNT, throttle_slot
       );
+    end
+  end
+
+  // Pass the marks to the throttle compare one cycle after the write. The
+  // write is taken in the request cycle, one before the access completes,
+  // and the marks must not reach the occupancy of the completing cycle.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      marks_written <= 1'b0;
+    end else begin
+      marks_written <= write && word == ADDRESS_WORD_WATERMARK;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      high_mark_q <= HIGH_MARK_RESET;
+      low_mark_q  <= LOW_MARK_RESET;
+    end else if (marks_written) begin
+      high_mark_q <= high_mark;
+      low_mark_q  <= low_mark;
     end
   end
 

@@ -233,7 +233,11 @@ module tb_ro_buf
   int added_pending = 0;
   int release_pending = 0;
   bit throttle_expected = 1'b0;
+  bit throttle_open = 1'b0;
+  bit throttle_path[2];
   logic [31:0] watermark = WATERMARK_RESET;
+  logic [31:0] mark_value[$];
+  int mark_ready[$];
   int event_number = 0;
   bit drop_pending = 1'b0;
   bit pipe_write[int];
@@ -278,12 +282,22 @@ module tb_ro_buf
     end
   endfunction
 
+  // A write ready in cycle d completes at the port in d + 1, and its marks apply
+  // to the occupancy from d + 2 (path 0) or d + 3 (path 1).
+  function automatic logic [31:0] marks_at(input int x, input int path);
+    logic [31:0] value = WATERMARK_RESET;
+    foreach (mark_ready[i]) if (mark_ready[i] + 2 + path <= x) value = mark_value[i];
+    return value;
+  endfunction
+
   function automatic void model_reset();
     expected.delete();
     occupancy = 0;
     added_pending = 0;
     release_pending = 0;
     watermark = WATERMARK_RESET;
+    mark_value.delete();
+    mark_ready.delete();
     event_number = 0;
     drop_pending = 1'b0;
     pipe_write.delete();
@@ -472,8 +486,11 @@ module tb_ro_buf
     string what = $sformatf("%s %04h at cycle %0d", request.write ? "write" : "read ", request.address, d);
     if (request.address == REG_RO_WATERMARK) begin
       if (error) fail("register", {what, ": error"});
-      if (request.write) watermark = merge(watermark, request.data & WATERMARK_BITS, request.strobe);
-      else if (data !== watermark) begin
+      if (request.write) begin
+        watermark = merge(watermark, request.data & WATERMARK_BITS, request.strobe);
+        mark_value.push_back(watermark);
+        mark_ready.push_back(d);
+      end else if (data !== watermark) begin
         fail("register", $sformatf("%s: expected %08h seen %08h", what, watermark, data));
       end
     end else if (request.address == REG_RO_OCCUPANCY) begin
@@ -574,7 +591,10 @@ module tb_ro_buf
     int c;
     bit rst_p;
     bit transfer;
-    bit throttle_next;
+    bit throttle_next[2];
+    logic [31:0] applied;
+    string expected_level;
+    string message;
     int high_mark;
     int low_mark;
     int occupancy_before;
@@ -612,19 +632,38 @@ module tb_ro_buf
     end
     occupancy_history[p%4] = occupancy;
 
-    // throttle against the marks
-    high_mark = int'(watermark[7:0]);
-    low_mark = int'(watermark[23:16]);
-    if (rst_previous) throttle_next = 1'b0;
-    else if (occupancy_before >= high_mark) throttle_next = 1'b1;
-    else if (occupancy_before <= low_mark && occupancy_before < high_mark) throttle_next = 1'b0;
-    else throttle_next = throttle_expected;
-    if (throttle_next && !throttle_expected) throttle_rises++;
-    throttle_expected = throttle_next;
-    if (!rst_previous && throttle !== throttle_expected) begin
-      fail("throttle", $sformatf("cycle %0d: expected %b seen %b, occupancy before %0d, marks %0d/%0d", p,
-                                 throttle_expected, throttle, occupancy_before, high_mark, low_mark));
+    // throttle against the marks, for both cycles from which a write may apply
+    for (int path = 0; path < 2; path++) begin
+      applied   = marks_at(p - 1, path);
+      high_mark = int'(applied[7:0]);
+      low_mark  = int'(applied[23:16]);
+      if (rst_previous) throttle_next[path] = 1'b0;
+      else if (occupancy_before >= high_mark) throttle_next[path] = 1'b1;
+      else if (occupancy_before <= low_mark && occupancy_before < high_mark)
+        throttle_next[path] = 1'b0;
+      else throttle_next[path] = throttle_path[path];
     end
+    throttle_open = throttle_next[0] != throttle_next[1];
+    if (!rst_previous && throttle !== throttle_next[0] && throttle !== throttle_next[1]) begin
+      expected_level = throttle_open ? "0 or 1" : $sformatf("%b", throttle_next[0]);
+      message = $sformatf(
+          "cycle %0d: expected %s seen %b, occupancy before %0d, marks %0d/%0d",
+          p,
+          expected_level,
+          throttle,
+          occupancy_before,
+          high_mark,
+          low_mark
+      );
+      fail("throttle", message);
+    end
+
+    // Where the paths differ, the one the unit did not take is dropped, so that
+    // later cycles are pinned again.
+    if (throttle_open && throttle === throttle_next[1]) throttle_next[0] = throttle_next[1];
+    throttle_path = '{throttle_next[0], throttle_next[0]};
+    if (throttle_path[0] && !throttle_expected) throttle_rises++;
+    throttle_expected = throttle_path[0];
 
     // stream rules
     if (!rst_p && !rst_previous) begin
@@ -742,6 +781,8 @@ module tb_ro_buf
       bubble_cycles = 0;
       model_reset();
       throttle_expected = 1'b0;
+      throttle_open = 1'b0;
+      throttle_path = '{1'b0, 1'b0};
       slot.running <= 1'b0;
       slot.phase <= '0;
       slot.slot_start <= 1'b0;
@@ -805,7 +846,8 @@ module tb_ro_buf
         end
 
         // throttle at the port phase 0 of slot k, cycle c - 1
-        if (throttle_expected) count_add(THROTTLES, c, c + PHASES - 1, 1'b1);
+        if (throttle_expected || throttle_open)
+          count_add(THROTTLES, c, c + PHASES - 1, !throttle_open);
         if (accept_now) begin
           accept_at.delete(k);
           model_accept(k, c);

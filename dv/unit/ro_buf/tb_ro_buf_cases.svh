@@ -311,6 +311,79 @@ task automatic case_throttle();
   end_case();
 endtask
 
+function automatic logic [31:0] marks(input int high, input int low);
+  return {8'h0, 8'(low), 8'h0, 8'(high)};
+endfunction
+
+// watermark write placed to complete at the port in cycle t(k) + offset, returns its ready cycle
+task automatic place_marks(input logic [31:0] value, input int offset, output int ready);
+  int id;
+  int k;
+  int target;
+  int latency = 0;
+  for (int attempt = 0; attempt < 4; attempt++) begin
+    k = next_slot + 1;
+    target = slot_cycle[slot_now] + PHASES * (k - slot_now) - 2 + offset;
+    access (1'b1, REG_RO_WATERMARK, value, 4'hF, target - latency, id);
+    if (host_ready_cycle[id] == target) break;
+    latency = host_ready_cycle[id] - host_start_cycle[id];
+    wait_slot(k + 1);
+  end
+  ready = host_ready_cycle[id];
+  if (ready != target)
+    fail("register", $sformatf("%s: write could not be placed at t(k) %0d", case_name, offset));
+endtask
+
+// first cycle, up to 6 after the port completion in ready + 1, with throttle at a level
+task automatic throttle_reaches(input bit level, input int ready, output int after);
+  after = -1;
+  while (cycle <= ready + 7) begin
+    if (throttle === level) begin
+      after = cycle - (ready + 1);
+      return;
+    end
+    step();
+  end
+endtask
+
+// a write completing in cycle c moves throttle in c + 2 or c + 3, swept around a slot start
+task automatic case_watermark_apply();
+  logic [31:0] data;
+  int held = SMALL ? 3 : 6;
+  int ready;
+  int rise;
+  int fall;
+  string pattern = "";
+  begin_case("watermark write around a slot start");
+  ready_mode = READY_LOW;
+  set_readout(NEAR_LATENCY, 1);
+  reg_write(REG_RO_WATERMARK, marks(held + 1, held));
+  accepts(held, 3);
+  step(2 * PHASES);
+  check(occupancy == held && throttle === 1'b0, "occupancy not held below the high mark");
+  reg_write(REG_RO_THROTTLE_COUNT, 32'h0);
+  for (int offset = -4; offset <= 1; offset++) begin
+    place_marks(marks(held, held - 1), offset, ready);
+    throttle_reaches(1'b1, ready, rise);
+    wait_slot(slot_now + 2);
+    place_marks(marks(held + 1, held), offset, ready);
+    throttle_reaches(1'b0, ready, fall);
+    wait_slot(slot_now + 2);
+    reg_read(REG_RO_THROTTLE_COUNT, data);
+    reg_write(REG_RO_THROTTLE_COUNT, 32'h0);
+    pattern = {pattern, $sformatf(" %0d:%0d/%0d/%0d", offset, rise, fall, data)};
+    if (rise != 2 && rise != 3) fail("throttle", $sformatf("%s: rise at c + %0d", case_name, rise));
+    if (fall != 2 && fall != 3) fail("throttle", $sformatf("%s: fall at c + %0d", case_name, fall));
+  end
+  $display("case %s: offset from t(k):rise/fall after c/count%s", case_name, pattern);
+  reg_write(REG_RO_WATERMARK, WATERMARK_RESET);
+  ready_mode = READY_RANDOM;
+  ready_percent = 50;
+  wait_idle();
+  read_all();
+  end_case();
+endtask
+
 task automatic case_bank_change();
   int latency[4];
   int window[4];
@@ -669,6 +742,7 @@ initial begin
   case_full_derandomizer();
   case_drop_boundary();
   case_throttle();
+  case_watermark_apply();
   case_bank_change();
   case_window_limits();
   case_restart_drain();

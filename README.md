@@ -129,6 +129,11 @@ untested or weak, with its reason. Failing tests are listed in
   one too high. The sentence was written after the RTL, and the RTL has not
   been changed yet, so that the synthesis, gate-level and layout runs above
   stay on its sources.
+- The synthesis, gate-level, power and layout results above were taken before
+  `il_ro_buf_regs` gained `high_mark_q`, `low_mark_q` and their load flag (17
+  flip-flops), which make written throttle marks apply to the occupancy from the
+  cycle after the access completes, as the specification (Readout) requires. None
+  of those runs has been repeated on the present il_ro_buf.
 - CI on eight cores from a fresh clone is not measured on the current sources.
   The 1,600 s run had a warm compiler cache and the earlier job counts.
 - The CI disk peak is measured with 1 proof and 2 simulation jobs only, and the
