@@ -487,10 +487,12 @@ The five meet tests with keyed accesses (``meet_readout_counts``,
 both builds. So were ``meet_throttle_clear``, ``meet_watermark`` and
 ``meet_monitor_first``, added later, and ``monitor_meet_spy`` after its arming
 writes were keyed. ``meet_watermark`` failed in both builds until
-``il_ro_buf`` was changed to apply written marks one cycle later. It now passes
-in both builds with ``make test``, as do ``unit/ro_buf``, which gained the
-watermark case, and the readout and meet tests that read ``throttle`` or
-``RO_THROTTLE_COUNT``.
+``il_ro_buf`` was changed to apply written marks one cycle later. After that
+change it passes in both builds with ``make test``, as do ``unit/ro_buf``,
+which gained the watermark case, every ``readout`` test, ``meet_readout_counts``,
+``meet_status`` and ``meet_throttle_clear``. The ``counters`` and ``ro_order``
+proofs at their CI depths and the rows M25 to M27 gave the results below again.
+The other tests, proofs and mutants have not been run on that change.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
