@@ -89,12 +89,13 @@ make pnr           # layout of the reduced build or of one unit (BLOCK=il_<unit>
 | CI wall time on 2 cores (`taskset -c 0,1`), fresh clone, empty `HOME` | 90 minutes | 4,820 s (80.3 minutes), passed, 113 tests (2 listed failures), 27 proofs at their CI depths, 30 mutants, empty compiler cache, beside a layout on the other cores: lint 618 s, elab 478 s, test 2,323 s, coverage 3 s, mutants 2,055 s, formal 4,819 s, 9,530 s of processor time | `.ci/run` (`make ci`) | commit e61fc63 |
 | CI disk peak on a fresh clone with 2 simulation jobs and 1 proof job | within the 5 GiB that `.ci/run` checks for | 1.25 GiB in the repository, 0.65 GiB of it compiler cache | `make ci` | recorded in 83fa841 |
 | power at 5% non-quiet towers over power at full occupancy, slow corner, 200-crossing gate-level runs | at most 40% | 39.2% (17.762 mW over 45.325 mW), 1,800 cycles of each test equal to the RTL, 42 SRAM macros take 6.85 and 7.61 mW (5.41 mW leakage in both) | `make power` | netlist of commit 9653ce7 |
-| netlist from X in Icarus, `smoke` replayed against the RTL, 8-cycle and 1-cycle reset | every control output known after reset, one top-level test passed | passed: 531 of 531 cycles after reset equal to the RTL in both, no unknown control output and no unknown data under its valid | `make gate` | netlist of commit d1e59bb, whose RTL is that of the present sources |
+| netlist from X in Icarus, `smoke` replayed against the RTL, 8-cycle and 1-cycle reset | every control output known after reset, one top-level test passed | passed: 531 of 531 cycles after reset equal to the RTL in both, no unknown control output and no unknown data under its valid | `make gate` | netlist of commit d1e59bb, before the il_ctl, il_esum and il_ro_buf changes |
 | the same from random start values, seeds 1 and 2 | outputs equal to the RTL in every cycle after reset | passed: 531 of 531 cycles after reset equal to the RTL in each of the four replays, six replays in 1,917 s, 9.3 GB | `make gate` | netlist of commit d1e59bb |
-| full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | passed: 713,916 cells, 210,404 µm² with 42 SRAM macros, worst setup slack +633.3 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 4,546 clock gates with 124,015 of 124,723 flip-flops behind one, every array above 4,096 bits in a macro, 1 h 26 min, 3.4 GB | `make synth` | commit d1e59bb, whose RTL is that of the present sources |
-| layout of a unit from its `make synth` netlist, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | il_esum passed whole: 20,896 cells, 153 µm die, 11.0% utilization, 22,433 of 22,433 nets, 0 DRC violations, setup +50.4 ps WC and +916.9 ps BC, hold +87.1 ps WC and +25.2 ps BC, 55 min on 6 cores, 12.2 GB. il_ctl reached 2 violations in detailed routing that the router could not remove. No other unit routed | `make pnr BLOCK=il_esum` | il_esum on commit a7ae7f6, il_ctl on the scripts of 83133e0, RTL that of the present sources |
+| full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | passed: 713,916 cells, 210,404 µm² with 42 SRAM macros, worst setup slack +633.3 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 4,546 clock gates with 124,015 of 124,723 flip-flops behind one, every array above 4,096 bits in a macro, 1 h 26 min, 3.4 GB | `make synth` | commit d1e59bb, before the il_ctl, il_esum and il_ro_buf changes |
+| layout of every unit from its `make synth` netlist, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | see Layout below | `make pnr BLOCK=il_<unit>` | see Layout below |
+| reduced-build synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack, no `check_setup` problem | passed: 172,027 cells, 26,941.5 µm² with 4 SRAM macros, worst setup slack +617.8 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 3 min 46 s, 0.8 GB | `make synth BLOCK=reduced` | commit 9b31ccc |
 
-Per unit, the same run gave the figures below. The flip-flops include the
+Per unit, the `make synth` run of commit d1e59bb gave the figures below. The flip-flops include the
 configuration banks in il_ctl and the link buffers in il_lnk_rx.
 
 | Unit | Cells | Area (µm²) | Flip-flops | Clock gates | Flip-flops behind a gate | Worst slack (ps) |
@@ -114,6 +115,37 @@ The il_ro_buf area contains its 38 SRAM macros. The worst path at the ports
 has +1,529.4 ps. The end point fed by `rst` alone is `pre_reload` of
 `il_ro_buf_accept`, whose paths from `rst` are left to layout.
 
+### Layout
+
+Each unit is laid out alone by `make pnr BLOCK=il_<unit>` from the netlist of
+its own `make synth` at the size given, with one config and SDC
+(`syn/config.mk`, `syn/constraints.sdc`). A unit port meets a register of the
+neighbouring unit on the same clock tree, so its minimum delays are those of
+that register (`DFFHQx4`), and its maximum delays are the board's. Units past
+40,000 cells at full size are laid out at a named smaller size that keeps every
+pipeline stage. Slack is in ps, at the WC and BC corners.
+
+| Unit | Size | Cells | Die (µm) | Utilization | Nets routed | DRC | Setup WC / BC | Hold WC / BC | Run time | Memory, cores | Sources |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| il_ctl | full | 24,876 | 88 | 46.6% | 24,864 of 24,864 | 0 | +221.6 / +411.9 | +62.4 / +39.1 | 27 min | 7.9 GB, 3 | 781d9e6 |
+| il_esum | full | 20,896 | 153 | 11.0% | 22,433 of 22,433 | 0 | +50.4 / +916.9 | +87.1 / +25.2 | 55 min | 12.2 GB, 6 | a7ae7f6, before the lane registers of 9b31ccc and the unit port minimums of bac9780 |
+| il_ro_buf | `ROWS=6 COLS=6 HALO=1 PIPE_DEPTH=512 DERAND_EVENTS=16`, 11 SRAM macros | | | | | | | | | | not laid out |
+| il_out_fmt | full | | | | | | | | | | not laid out |
+| il_jet_find | full | | | | | | | | | | not laid out |
+| il_eg_find | full | | | | | | | | | | not laid out |
+| il_obj_sort | full | | | | | | | | | | not laid out |
+| il_lnk_rx | `ROWS=6 COLS=6` | | | | | | | | | | not laid out |
+| il_mon | `ROWS=6 COLS=6 HALO=2 PLANES=2` | | | | | | | | | | not laid out |
+| il_twr_cal | `ROWS=4 COLS=4 HALO=1`, 39,302 cells in `make synth` | | | | | | | | | | not laid out |
+
+il_ctl passed with its 2,655 configuration outputs, each of which needs a hold
+buffer or more at its port, so 12,000 hold buffers were added after the clock
+tree. il_lnk_rx, il_mon and il_ro_buf are laid out at the reduced build's rows
+and columns, il_ro_buf with a halo of one tower so that its arrays reach the
+SRAM macros. il_twr_cal has 58,094 cells at the reduced build's size and is
+laid out at four rows, the fewest that keep a halo, with all 12 towers'
+stages, multipliers and class coders.
+
 ## Known issues
 
 Each entry is a target not met or not measured, or a part that is missing,
@@ -121,44 +153,29 @@ untested or weak, with its reason. Failing tests are listed in
 `dv/known_failures.txt`. The limits of the tests are given in full in
 `doc/verification.rst`, section Limits of the tests.
 
-- `restart_slot_regs` fails in both builds (listed in
-  `dv/known_failures.txt`): `BCID` and `SLOT_INDEX` step by one at the stop of
-  a drained slot, as if slot k + 7 had started, where the specification
-  (Registers) has both hold the values of the last drained slot until the
-  crossing-zero that starts the slot again, so 22 of the test's 117 reads are
-  one too high. The sentence was written after the RTL, and the RTL has not
-  been changed yet, so that the synthesis, gate-level and layout runs above
-  stay on its sources.
-- The synthesis, gate-level, power and layout results above were taken before
-  `il_ro_buf_regs` gained `high_mark_q`, `low_mark_q` and their load flag (17
-  flip-flops), which make written throttle marks apply to the occupancy from the
-  cycle after the access completes, as the specification (Readout) requires. None
-  of those runs has been repeated on the present il_ro_buf.
+- `make synth`, `make gate` and `make power` were last run on commit d1e59bb
+  (9653ce7 for power), before `il_ctl_slot` held `BCID` and `SLOT_INDEX`
+  from a stop to the next start (one flip-flop), before il_esum built its lane
+  registers only where a core column lands (the same flip-flops at full size),
+  and before `il_ro_buf_regs` passed written marks to the throttle compare a
+  cycle later (17 flip-flops). None of them has been repeated on the present
+  RTL.
 - CI on eight cores from a fresh clone is not measured on the current sources.
   The 1,600 s run had a warm compiler cache and the earlier job counts.
 - The CI disk peak is measured with 1 proof and 2 simulation jobs only, and the
   share of /tmp taken by CI could not be told apart from other work.
-- Only il_esum passes `make pnr` (commit a7ae7f6). Its first run had −20.5 ps
-  hold slack at its outputs at the BC corner, because hold was repaired to 0 ps
-  before detailed routing, and layouts now repair it with 50 ps to spare. il_ctl
-  kept 2 M1 spacing violations at the clock pin of one flip-flop through its
-  stubborn-tile iterations (about 7 minutes each on 3 cores) and was stopped.
-  il_out_fmt was stopped with 2,981 violations after 3 hours 20 minutes, and
-  il_ro_buf at reduced size is placed but not routed. il_jet_find,
-  il_eg_find, il_obj_sort, il_lnk_rx, il_twr_cal and il_mon have not been laid
-  out, because a layout of a small unit takes one to three hours and only one
-  runs at a time. Global routing keeping 50% of every layer and clock gates of
-  up to 64 flip-flops driving them without a tree, both used by the passing
-  il_esum run, cut detailed-routing time and violations in trials on parts of
-  the il_ctl layout, and have not been through a whole il_ctl layout.
-- il_twr_cal has 58,094 cells at the reduced build's parameters, past the
-  40,000 cells up to which a unit is laid out whole, because those parameters
-  are the smallest size the requirement allows. The reduced build whole needed
-  21.6 GB in detailed routing, more than the machine has.
-- The unit port budget (100 ps minimum input delay, 100 ps hold at every
-  output) is the board's, not derived from the registers that meet at a unit
-  port, and it takes a hold buffer or two on every unit output that comes
-  straight from a flip-flop (7,918 in il_ctl).
+- Not every unit has a passing layout on the present sources (see Layout).
+  il_ctl passes on its present RTL. The il_esum pass was taken before its lane
+  registers and the present unit port minimums, and the other eight units have
+  not yet been through the whole flow with the present settings.
+- il_twr_cal is laid out at four rows, where `make synth` gives 39,302 cells,
+  1.7% under the 40,000 up to which a unit is laid out whole, because its
+  cells grow by about 3,100 a tower and two rows would leave no halo.
+- The unit port minimums assume at most 20 ps of clock skew between a unit
+  register and the register it meets in the neighbouring unit, which no layout
+  of the whole chip checks. Hold is repaired with 50 ps to spare on top of
+  them, which took 12,000 hold buffers, 36% more area, on the 2,655
+  configuration outputs of il_ctl.
 - Power meets its limit with little margin, 39.2% against 40% (netlist of commit
   9653ce7). The macro leakage of 5.41 mW, 30% of the 5% figure, comes from
   placeholder Liberty files. The later il_lnk_rx resets have not been through
@@ -166,10 +183,6 @@ untested or weak, with its reason. Failing tests are listed in
 - The RAM macro mapping has no check of its own. It is simulated only as part
   of the whole netlist, in the `smoke` replays of `make gate` and the two tests
   of `make power`, so only their macro accesses are compared with the RTL.
-- `make synth BLOCK=reduced` fails `check_setup` on 14 end points,
-  `column_sum_2[17]` to `[30]` of il_esum, whose clock gate has its enable
-  tied low after ABC in the reduced build, so they are never clocked. The full
-  build and `make synth BLOCK=il_esum` pass.
 - The RAM macros have placeholder timing at the typical corner only, and
   `fakeram7_2048x39` has that of the small side macro. The platform states no
   same-row read during a write or `wmask_in` polarity for the register file, so
@@ -187,6 +200,12 @@ untested or weak, with its reason. Failing tests are listed in
   il_ro_buf_zs, not on construction. The specification does not require it.
 - `make gate` replays `smoke` only, and the clock-gate latches get no random
   start value, because they are open when the values are drawn.
+- Some flip-flops never change, so synthesis keeps them as constants only
+  where it can tell. In the reduced build these are `payload_crc[49]`, `[60]`
+  and `[61]` of il_out_fmt and `load_local_rank[0]` and `[3]` of il_ro_buf.
+  Bits 15 to 21 of the il_esum ΣET accumulator in the reduced build, and bit
+  21 at full size, can never be set, because the accumulator has the 22 bits
+  that the specification (Energy sums) gives ΣET, where 256 towers need 21.
 - Two mutants are waived, the most allowed. M09 only reads a buffer index that
   the receiver never selects. M03 reads past the e/γ list, which synthesis
   leaves undefined, so eqy fails, and `unit/out_fmt` kills it only where the
@@ -220,11 +239,14 @@ untested or weak, with its reason. Failing tests are listed in
 - A wrong winner in the cycle where a register access meets a change by the chip
   cannot be seen for some registers, because the read is compared only on bits
   that both orders agree on. See Limits of the tests.
-- Some meets that the specification settles are made only in part: no readout
-  counter is cleared while an accept changes it, and a `PATTERN` write at the
-  end of its hold, a `HOT_CTRL` write in the cycle of a release and a `STATUS`
-  read inside its windows are not made, because the model does not place
-  those accesses in the cycle of the meet. See Limits of the tests.
+- Some meets that the specification settles are made only in part. Keyed
+  accesses place a monitoring or readout write in the meet cycle whatever its
+  wait states, but only the counts the design took (one for readout, at most
+  two for monitoring) were checked. Watermark writes are made at the top level
+  only to lower the marks, the monitoring causes of `IRQ_STATUS` and an
+  `INJECT_CTRL` or `INJECT_SELECT` write at t(N) are not keyed, and a
+  `COMMIT_REQUEST` write in the copy cycle of a commit started while the slot
+  waits cannot be made at the ports. See Limits of the tests.
 - `readout_reset_access` reads only `RO_WATERMARK` in the first cycle after
   reset, because the model pins no other read there. See Limits of the tests.
 - The soak tests assume that a stream with random ready keeps every event, and
