@@ -491,8 +491,10 @@ writes were keyed. ``meet_watermark`` failed in both builds until
 change it passes in both builds with ``make test``, as do ``unit/ro_buf``,
 which gained the watermark case, every ``readout`` test, ``meet_readout_counts``,
 ``meet_status`` and ``meet_throttle_clear``. The ``counters`` and ``ro_order``
-proofs at their CI depths and the rows M25 to M27 gave the results below again.
-The other tests, proofs and mutants have not been run on that change.
+proofs at their CI depths and the rows M25 to M27 gave the results below again,
+and every proof task passed at its full depth with ``make formal``
+(see `Proof results`_). The other tests and mutants have not been run on that
+change.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -1681,14 +1683,23 @@ Proof results
 Every task below ran in the formal phase of ``make ci`` on commit 87617ef, at
 its CI depth (``FORMAL_DEPTH=ci``), one task at a time with a limit of 3,600 s
 (``build/formal/results.tsv``). All 27 passed in 2,580 s of processor time.
-The result column gives the processor time of the task. A cover task passes
-when every cover statement is reached. ``make formal`` runs the same tasks
-with the depths of the fifth column, and no result of it on commit 87617ef is
-given here.
+
+Every task also ran with ``make formal`` at the depth of the fifth column
+(``FORMAL_DEPTH=full``), two tasks at a time with the same limit. It was run
+as ``scripts/formal.sh`` in two parts. The ``ctl_commit``, ``eg_exclusive``
+and ``mon`` tasks ran on commit e6bbc73, and the ``counters``, ``latency``,
+``lnk_rx_align`` and ``ro_order`` tasks on commit a1db88a, which applies
+written ``RO_WATERMARK`` marks one cycle later in ``il_ro_buf``. The files
+read by the first part are the same on both commits (``git diff``). All 27
+tasks passed in 1,287 s of wall time (113 s and 1,174 s for the two parts) and
+2,139 s of processor time.
+
+Each result gives the processor time of the task. A cover task passes when
+every cover statement is reached.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 16 28 12 9 9 12
+   :widths: 13 15 25 11 9 9 9 9
 
    * - Task
      - Harness
@@ -1697,6 +1708,7 @@ given here.
      - Depth, ``make formal``
      - Depth, CI
      - Result, CI
+     - Result, ``make formal``
    * - ``lnk_rx_align`` ``link0``
      - ``il_l1calo_harness``
      - alignment never mixes crossings, link 0
@@ -1704,6 +1716,7 @@ given here.
      - 45
      - 36
      - pass, 151 s
+     - pass, 90 s
    * - ``lnk_rx_align`` ``link4``
      - ``il_l1calo_harness``
      - the same, link 4
@@ -1711,6 +1724,7 @@ given here.
      - 45
      - 36
      - pass, 145 s
+     - pass, 91 s
    * - ``lnk_rx_align`` ``link8``
      - ``il_l1calo_harness``
      - the same, link 8
@@ -1718,6 +1732,7 @@ given here.
      - 45
      - 36
      - pass, 150 s
+     - pass, 93 s
    * - ``lnk_rx_align`` ``any``
      - ``il_l1calo_harness``
      - the same, any of the nine links
@@ -1725,6 +1740,7 @@ given here.
      - 30
      - 30
      - pass, 432 s
+     - pass, 114 s
    * - ``lnk_rx_align`` ``wide4``
      - ``il_lnk_rx_harness``, ``COLS`` = 24
      - the same, link 4 with eight payload words in the grid
@@ -1732,6 +1748,7 @@ given here.
      - 36
      - 30
      - pass, 130 s
+     - pass, 89 s
    * - ``latency`` ``bmc``
      - ``il_l1calo_harness``
      - a header exactly at t(N) + 54 for every crossing and at no other time
@@ -1739,6 +1756,7 @@ given here.
      - 130
      - 130
      - pass, 248 s
+     - pass, 65 s
    * - ``ctl_commit`` ``bmc``
      - ``il_ctl_harness``
      - atomic shadow commit, a bit of the settings chosen by the solver
@@ -1746,6 +1764,7 @@ given here.
      - 36
      - 24
      - pass, 208 s
+     - pass, 112 s
    * - ``ctl_commit`` ``bit0``
      - ``il_ctl_harness``
      - the same for bit 0 of ``cfg_t``
@@ -1753,6 +1772,7 @@ given here.
      - unbounded
      - unbounded
      - pass, 42 s
+     - pass, 23 s
    * - ``ctl_commit`` ``bit11``
      - ``il_ctl_harness``
      - the same for bit 11
@@ -1760,6 +1780,7 @@ given here.
      - unbounded
      - unbounded
      - pass, 60 s
+     - pass, 16 s
    * - ``ctl_commit`` ``bit1086``
      - ``il_ctl_harness``
      - the same for bit 1086
@@ -1767,6 +1788,7 @@ given here.
      - unbounded
      - unbounded
      - pass, 47 s
+     - pass, 20 s
    * - ``ctl_commit`` ``bit1290``
      - ``il_ctl_harness``
      - the same for bit 1290
@@ -1774,6 +1796,7 @@ given here.
      - unbounded
      - unbounded
      - pass, 42 s
+     - pass, 14 s
    * - ``ro_order`` ``bmc``
      - ``il_ro_buf_harness``
      - readout in order, nothing lost or duplicated, dropped flag at every gap, header slot and W
@@ -1781,6 +1804,7 @@ given here.
      - 17
      - 16
      - pass, 170 s
+     - pass, 82 s
    * - ``ro_order`` ``small``
      - ``il_ro_buf_harness``, ``DERAND_EVENTS`` = 1
      - the same with a one-event derandomizer
@@ -1788,6 +1812,7 @@ given here.
      - 18
      - 17
      - pass, 180 s
+     - pass, 64 s
    * - ``ro_order`` ``records``
      - ``il_ro_buf_harness`` with ``RECORDS``, ``DERAND_EVENTS`` = 1
      - the same with records: each of its own window slot, lost records empty, bitmap and code lanes, ``m_axis_tlast`` on the last beat
@@ -1795,6 +1820,7 @@ given here.
      - 74
      - 54
      - pass, 164 s
+     - pass, 980 s
    * - ``ro_order`` ``contents``
      - as ``records``
      - every record of one slot chosen by the solver carries that slot's release
@@ -1802,6 +1828,7 @@ given here.
      - 74
      - 54
      - pass, 47 s
+     - pass, 209 s
    * - ``ro_order`` ``cover``
      - as ``records``
      - an event whose last record is not lost and has nonzero towers (cover, step 73 only)
@@ -1809,6 +1836,7 @@ given here.
      - 74, step 73 only
      - 74, step 73 only
      - every cover reached, 247 s
+     - every cover reached, 47 s
    * - ``eg_exclusive`` ``prove``
      - ``eg_exclusive``
      - no two planes give an E-flag to one region
@@ -1816,6 +1844,7 @@ given here.
      - unbounded
      - unbounded
      - pass, 5 s
+     - pass, 1 s
    * - ``eg_exclusive`` ``cover``
      - ``eg_exclusive``
      - each plane flags a region in normal mode (cover)
@@ -1823,6 +1852,7 @@ given here.
      - 20
      - 20
      - every cover reached, 5 s
+     - every cover reached, 1 s
    * - ``mon`` ``counters``
      - ``il_mon_harness``
      - the 31 monitoring counters stop at their maximum, and a clear meeting a step leaves the step
@@ -1830,6 +1860,7 @@ given here.
      - unbounded, induction length 6
      - the same
      - pass, 6 s
+     - pass, 1 s
    * - ``mon`` ``selfcheck``
      - ``il_mon_harness``
      - ``SELFCHECK_STATUS`` set only by a mismatch and cleared only by its write
@@ -1837,6 +1868,7 @@ given here.
      - unbounded
      - unbounded
      - pass, 3 s
+     - pass, under 1 s
    * - ``mon`` ``hot``
      - ``il_mon_harness``
      - hot-tower cause, ``HOT_CTRL`` write keeps the map and clears the counts
@@ -1844,6 +1876,7 @@ given here.
      - unbounded, induction length 12
      - the same
      - pass, 4 s
+     - pass, 1 s
    * - ``mon`` ``unit``
      - ``il_mon_harness``
      - link counters and ``LINK_STATUS`` of one link, link-error cause, spy capture rules, pattern write refusal
@@ -1851,6 +1884,7 @@ given here.
      - unbounded, induction length 8
      - the same
      - pass, 23 s
+     - pass, 5 s
    * - ``mon`` ``irq``
      - ``il_ctl_harness``
      - ``IRQ_STATUS`` set by its cause and cleared by a write of one, ``irq`` the OR of the enabled bits
@@ -1858,6 +1892,7 @@ given here.
      - unbounded
      - unbounded
      - pass, 7 s
+     - pass, 2 s
    * - ``counters`` ``ctl``
      - ``il_ctl_harness``
      - the four control counters, and each steps exactly on its cause at the ports
@@ -1865,6 +1900,7 @@ given here.
      - unbounded, induction length 8
      - the same
      - pass, 7 s
+     - pass, 1 s
    * - ``counters`` ``ro_buf``
      - ``il_ro_buf_harness`` with ``RESETS``
      - the four readout counters, stepped by the unit's event nets
@@ -1872,6 +1908,7 @@ given here.
      - unbounded, induction length 8
      - the same
      - pass, 6 s
+     - pass, 2 s
    * - ``counters`` ``ro_buf_causes``
      - ``il_ro_buf_harness`` with ``RESETS``, ``DERAND_EVENTS`` = 1
      - each readout counter steps exactly with its cause at the unit inputs
@@ -1879,6 +1916,7 @@ given here.
      - 16
      - 16
      - pass, 40 s
+     - pass, 13 s
    * - ``counters`` ``ro_buf_cover``
      - as ``ro_buf_causes``
      - a drop, a window error, a throttled slot start and an event release (covers)
@@ -1886,6 +1924,7 @@ given here.
      - 16
      - 16
      - every cover reached, 11 s
+     - every cover reached, 3 s
 
 
 A task passes only on ``PASS`` from ``sby``, so a time-out, an undecided
