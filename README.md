@@ -93,6 +93,7 @@ make pnr           # layout of the reduced build or of one unit (BLOCK=il_<unit>
 | the same from random start values, seeds 1 and 2 | outputs equal to the RTL in every cycle after reset | passed: 531 of 531 cycles after reset equal to the RTL in each of the four replays, six replays in 1,917 s, 9.3 GB | `make gate` | netlist of commit d1e59bb |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | passed: 713,916 cells, 210,404 µm² with 42 SRAM macros, worst setup slack +633.3 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 4,546 clock gates with 124,015 of 124,723 flip-flops behind one, every array above 4,096 bits in a macro, 1 h 26 min, 3.4 GB | `make synth` | commit d1e59bb, before the il_ctl, il_esum and il_ro_buf changes |
 | layout of every unit from its `make synth` netlist, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | see Layout below | `make pnr BLOCK=il_<unit>` | see Layout below |
+| proofs at their full depths (`FORMAL_DEPTH=full`) | every task passes at its stated depth | 27 of 27 passed, two at once, 1,287 s wall, 2,139 s of processor time | `make formal` | commits e6bbc73 (ctl_commit, eg_exclusive, mon) and a1db88a (the others) |
 | reduced-build synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack, no `check_setup` problem | passed: 172,027 cells, 26,941.5 µm² with 4 SRAM macros, worst setup slack +617.8 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 3 min 46 s, 0.8 GB | `make synth BLOCK=reduced` | commit 9b31ccc |
 
 Per unit, the `make synth` run of commit d1e59bb gave the figures below. The flip-flops include the
@@ -213,9 +214,8 @@ untested or weak, with its reason. Failing tests are listed in
   2, 3, 5 and 6).
 - The unknown-bit checks and X assertions cannot fire, because Verilator is a
   two-state simulator. See Limits of the tests.
-- CI runs eight bounded proof tasks below full depth to fit its budget, and they
-  have not been run at full depth since the CI depths were added. See Limits of
-  the tests.
+- CI runs eight bounded proof tasks below their full depth to fit its budget.
+  `make formal` runs them at full depth. See Limits of the tests.
 - `ro_order` proves events with records only to 74 cycles in a narrower
   environment than the specification, because deeper runs are out of reach. See
   Limits of the tests.
