@@ -9,6 +9,7 @@ esac
 block=${1:-${BLOCK:-reduced}}
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 stage=${PNR_STAGE:-finish}
+resume=${PNR_RESUME:-0}
 cores=$(nproc)
 [ "$cores" -gt "${PNR_CORES:-4}" ] && cores=${PNR_CORES:-4}
 
@@ -21,6 +22,7 @@ case "$stage" in
   floorplan | place | cts | grt | finish) ;;
   *) fail "PNR_STAGE must be floorplan, place, cts, grt or finish, not $stage" ;;
 esac
+[ "$resume" = 0 ] || [ "$resume" = 1 ] || fail "PNR_RESUME must be 0 or 1, not $resume"
 for tool in make openroad yosys python3 timeout sha256sum /usr/bin/time; do
   command -v "$tool" >/dev/null 2>&1 || fail "$tool not found"
 done
@@ -63,33 +65,40 @@ else
   top=$block
 fi
 
-# The layout starts from the netlist of make synth at the layout size, with its
-# clock gates and macros, so that it holds the logic that make power measures.
-# The folder name follows syn/synth.sh.
-syn_out=build/syn/$block
-[ -n "$size" ] && syn_out+=_$(echo "$size" | tr 'A-Z ' 'a-z_' | tr -d =)
-current() {
-  [ -s "$syn_out/netlist.v" ] && [ -s "$syn_out/sources.sha256" ] &&
-    sha256sum --quiet --status -c "$syn_out/sources.sha256"
-}
-if current; then
-  echo "pnr: using the netlist in $syn_out, its sources are unchanged"
-else
-  echo "pnr: the netlist in $syn_out is missing or its sources changed, running make synth"
-  # a timing failure before placement still leaves a netlist to lay out
-  SYN_PARAMS="$size" bash syn/synth.sh "$block" || echo "pnr: make synth failed, see $syn_out/results.txt"
-  current || fail "make synth wrote no current netlist in $syn_out"
-fi
-
-# The flow runs on a copy of the netlist and syn/, so that edits made while it
-# runs do not reach a later stage.
+# A resumed run continues in its own folder, with the netlist and scripts it
+# started with, from the last stage the flow finished.
 work=$PWD/build/pnr/$block
-rm -rf "$work"
-mkdir -p "$work"
-cp -r syn "$work/syn"
-cp "$syn_out/netlist.v" "$work/netlist.v"
-git rev-parse HEAD >"$work/commit.txt" 2>/dev/null || echo unknown >"$work/commit.txt"
-git status --porcelain --untracked-files=no -- rtl syn >"$work/changes.txt" 2>/dev/null || true
+if [ "$resume" = 1 ]; then
+  [ -s "$work/size.txt" ] || fail "no run to resume in $work"
+  echo "pnr: resuming $block in $work, started on commit $(cat "$work/commit.txt")"
+else
+  # The layout starts from the netlist of make synth at the layout size, with its
+  # clock gates and macros, so that it holds the logic that make power measures.
+  # The folder name follows syn/synth.sh.
+  syn_out=build/syn/$block
+  [ -n "$size" ] && syn_out+=_$(echo "$size" | tr 'A-Z ' 'a-z_' | tr -d =)
+  current() {
+    [ -s "$syn_out/netlist.v" ] && [ -s "$syn_out/sources.sha256" ] &&
+      sha256sum --quiet --status -c "$syn_out/sources.sha256"
+  }
+  if current; then
+    echo "pnr: using the netlist in $syn_out, its sources are unchanged"
+  else
+    echo "pnr: the netlist in $syn_out is missing or its sources changed, running make synth"
+    # a timing failure before placement still leaves a netlist to lay out
+    SYN_PARAMS="$size" bash syn/synth.sh "$block" || echo "pnr: make synth failed, see $syn_out/results.txt"
+    current || fail "make synth wrote no current netlist in $syn_out"
+  fi
+
+  # The flow runs on a copy of the netlist and syn/, so that edits made while it
+  # runs do not reach a later stage.
+  rm -rf "$work"
+  mkdir -p "$work"
+  cp -r syn "$work/syn"
+  cp "$syn_out/netlist.v" "$work/netlist.v"
+  git rev-parse HEAD >"$work/commit.txt" 2>/dev/null || echo unknown >"$work/commit.txt"
+  git status --porcelain --untracked-files=no -- rtl syn >"$work/changes.txt" 2>/dev/null || true
+fi
 
 flow=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$work/syn/config.mk" "WORK_HOME=$work"
   "NUM_CORES=$cores" "IL_TOP=$top" "IL_BLOCK=$block" "IL_SYN_DIR=$work/syn" "IL_NETLIST=$work/netlist.v")
@@ -108,10 +117,12 @@ run_flow() {
 }
 
 # the die follows from the cell area and the port count of the netlist
-run_flow synth
-cmp -s "$work/netlist.v" "$work/results/asap7/$block/base/1_2_yosys.v" ||
-  fail "the flow did not take the netlist of make synth as it is (1_2_yosys.v differs)"
-run_flow run RUN_SCRIPT="$work/syn/pnr_size.tcl"
+if [ "$resume" = 0 ]; then
+  run_flow synth
+  cmp -s "$work/netlist.v" "$work/results/asap7/$block/base/1_2_yosys.v" ||
+    fail "the flow did not take the netlist of make synth as it is (1_2_yosys.v differs)"
+  run_flow run RUN_SCRIPT="$work/syn/pnr_size.tcl"
+fi
 read -r die core < <(sed -n 's/.* die \([0-9]*\) core \([0-9]*\)$/\1 \2/p' "$work/size.txt" 2>/dev/null) ||
   fail "no die size in $work/size.txt, see $work/flow.log"
 echo "pnr: $(cat "$work/size.txt")"
