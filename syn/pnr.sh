@@ -127,7 +127,28 @@ read -r die core < <(sed -n 's/.* die \([0-9]*\) core \([0-9]*\)$/\1 \2/p' "$wor
   fail "no die size in $work/size.txt, see $work/flow.log"
 echo "pnr: $(cat "$work/size.txt")"
 flow+=("IL_DIE=$die" "IL_CORE=$core")
-run_flow "$stage"
+
+# The flow's do- targets run a stage without rebuilding the ones before it,
+# which its file targets would do for a folder that has been resumed.
+if [ "$resume" = 1 ]; then
+  [ "$stage" = finish ] || fail "a resumed run goes on to finish, PNR_STAGE must not be set"
+  results=$work/results/asap7/$block/base
+  if [ -s "$results/5_route.odb" ]; then
+    steps=(do-finish)
+  elif [ -s "$results/5_1_grt.odb" ]; then
+    steps=(do-5_2_route do-5_3_fillcell do-5_route do-5_route.sdc do-finish)
+  elif [ -s "$results/4_cts.odb" ]; then
+    steps=(do-route do-finish)
+  elif [ -s "$results/3_place.odb" ]; then
+    steps=(do-cts do-route do-finish)
+  else
+    fail "no finished stage after the floorplan in $results, start the run again"
+  fi
+  echo "pnr: resuming with ${steps[*]}"
+  run_flow "${steps[@]}"
+else
+  run_flow "$stage"
+fi
 
 # a run stopped at an earlier stage has no routed design to check
 if [ "$stage" != finish ]; then
