@@ -132,7 +132,7 @@ pipeline stage. Slack is in ps, at the WC and BC corners.
 | il_esum | full | 20,896 | 153 | 11.0% | 22,433 of 22,433 | 0 | +50.4 / +916.9 | +87.1 / +25.2 | 55 min | 12.2 GB, 6 | a7ae7f6, before the lane registers of 9b31ccc and the unit port minimums of bac9780 |
 | il_ro_buf | `ROWS=6 COLS=6 HALO=1 PIPE_DEPTH=512 DERAND_EVENTS=16`, 11 SRAM macros | | | | | | | | | | not laid out |
 | il_out_fmt | full | 26,344 | 151 | 19.2% | 27,065 of 27,065 | 0 | +400.0 / +1,045.2 | +56.3 / +41.7 | 27 min | 10.1 GB, 3 | a1db88a |
-| il_jet_find | full | | | | | | | | | | not laid out |
+| il_jet_find | full | 21,077 | 156 | 13.0% | 22,042 of 22,042 | 0 | +310.4 / +1,008.2 | +88.1 / +46.5 | 18 min | 10.0 GB, 3 | 026782e |
 | il_eg_find | full | | | | | | | | | | not laid out |
 | il_obj_sort | full | | | | | | | | | | not laid out |
 | il_lnk_rx | `ROWS=6 COLS=6` | | | | | | | | | | not laid out |
@@ -166,8 +166,8 @@ untested or weak, with its reason. Failing tests are listed in
 - The CI disk peak is measured with 1 proof and 2 simulation jobs only, and the
   share of /tmp taken by CI could not be told apart from other work.
 - Not every unit has a passing layout on the present sources (see Layout).
-  il_ctl and il_out_fmt pass on their present RTL. The il_esum pass was taken before its lane
-  registers and the present unit port minimums, and the other seven units have
+  il_ctl, il_out_fmt and il_jet_find pass on their present RTL. The il_esum pass was taken before its lane
+  registers and the present unit port minimums, and the other six units have
   not yet been through the whole flow with the present settings.
 - il_twr_cal is laid out at four rows, where `make synth` gives 39,302 cells,
   1.7% under the 40,000 up to which a unit is laid out whole, because its
