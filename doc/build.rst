@@ -138,8 +138,8 @@ the command line or the environment:
    * - ``BLOCK``
      - ``il_l1calo`` for ``make synth``, ``reduced`` for ``make pnr``
      - ``make synth``, ``make pnr``
-   * - ``SYN_PARAMS``, ``PNR_PARAMS``, ``PNR_STAGE``, ``PNR_CORES``,
-       ``GATE_PARALLEL``, ``GATE_MEMORY_GB``
+   * - ``SYN_PARAMS``, ``PNR_PARAMS``, ``PNR_STAGE``, ``PNR_RESUME``,
+       ``PNR_CORES``, ``GATE_PARALLEL``, ``GATE_MEMORY_GB``
      - ``syn/README.rst``
      - ``make synth``, ``make pnr``, ``make gate``
    * - ``FLOW_HOME``
@@ -454,7 +454,9 @@ derandomizer then give 11 macros in ``make synth``. ``PNR_PARAMS`` replaces
 the size of a unit (``PNR_PARAMS="ROWS=12 COLS=12 HALO=4"``, for example), and
 an empty value lays the unit out at its default parameters. ``PNR_STAGE`` stops
 a run after the floorplan, placement, clock tree or global routing, without
-the checks below.
+the checks below. ``PNR_RESUME=1`` continues a stopped run from the last stage
+the flow finished, so that the detailed routing of two units, which takes the
+most memory, can be run one after the other.
 
 A block passes when every signal net is routed, the router reports no DRC
 violation, and neither setup nor hold slack is negative at the slow (WC) or
