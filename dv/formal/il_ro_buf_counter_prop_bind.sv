@@ -3,7 +3,7 @@ bind il_ro_buf_regs il_reg_counter_prop #(
 ) u_accept_count_prop (
     .clk      (clk),
     .rst      (rst),
-    .request  (bus.request),
+    .request  (bus.request && bus.ready),
     .write    (bus.write),
     .address  (bus.address),
     .read_data(bus.read_data),
@@ -17,7 +17,7 @@ bind il_ro_buf_regs il_reg_counter_prop #(
 ) u_drop_count_prop (
     .clk      (clk),
     .rst      (rst),
-    .request  (bus.request),
+    .request  (bus.request && bus.ready),
     .write    (bus.write),
     .address  (bus.address),
     .read_data(bus.read_data),
@@ -31,7 +31,7 @@ bind il_ro_buf_regs il_reg_counter_prop #(
 ) u_window_error_count_prop (
     .clk      (clk),
     .rst      (rst),
-    .request  (bus.request),
+    .request  (bus.request && bus.ready),
     .write    (bus.write),
     .address  (bus.address),
     .read_data(bus.read_data),
@@ -45,7 +45,7 @@ bind il_ro_buf_regs il_reg_counter_prop #(
 ) u_throttle_count_prop (
     .clk      (clk),
     .rst      (rst),
-    .request  (bus.request),
+    .request  (bus.request && bus.ready),
     .write    (bus.write),
     .address  (bus.address),
     .read_data(bus.read_data),

@@ -10,7 +10,7 @@ bind il_ro_buf il_ro_buf_counter_prop #(
     .accept            (slot.accept),
     .bank_latency      ({cfg.bank[1].readout_latency, cfg.bank[0].readout_latency}),
     .bank_window       ({cfg.bank[1].readout_window, cfg.bank[0].readout_window}),
-    .request           (bus.request),
+    .request           (bus.request && bus.ready),
     .write             (bus.write),
     .address           (bus.address),
     .read_data         (bus.read_data),

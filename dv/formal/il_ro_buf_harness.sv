@@ -147,7 +147,35 @@ module il_ro_buf_harness
     end
   end
 
-  // every input of the unit is free
+  // The control unit holds a request with its address, direction, data and
+  // strobes until ready, drops it in the completion cycle after ready, and
+  // never requests in reset.
+  logic                    request_q = 1'b0;
+  logic                    ready_q = 1'b0;
+  logic                    write_q;
+  logic [  APB_ADDR_W-1:0] address_q;
+  logic [  APB_DATA_W-1:0] data_q;
+  logic [APB_DATA_W/8-1:0] strobe_q;
+
+  always_ff @(posedge clk) begin
+    request_q <= request && !rst;
+    ready_q <= bus.ready;
+    write_q <= write;
+    address_q <= address;
+    data_q <= write_data;
+    strobe_q <= strobe;
+  end
+
+  always_comb begin
+    if (rst || (request_q && ready_q)) begin
+      assume (!request);
+    end else if (request_q) begin
+      assume (request && write == write_q && address == address_q && write_data == data_q
+              && strobe == strobe_q);
+    end
+  end
+
+  // every other input of the unit is free
   assign slot.running = running;
   assign slot.phase = phase;
   assign slot.slot_start = slot_start;

@@ -320,7 +320,11 @@ task automatic place_marks(input logic [31:0] value, input int offset, output in
   int id;
   int k;
   int target;
-  int latency = 0;
+  int latency;
+  // A readout access may take one to seven wait states, and a write that
+  // misses its cycle has already moved the marks, so the first attempt is
+  // placed by the request-to-ready latency of the last access.
+  latency = host_ready_cycle[host_done-1] - host_start_cycle[host_done-1];
   for (int attempt = 0; attempt < 4; attempt++) begin
     k = next_slot + 1;
     target = slot_cycle[slot_now] + PHASES * (k - slot_now) - 2 + offset;
