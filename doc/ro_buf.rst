@@ -195,7 +195,7 @@ is decided from the next occupancy value, which gives the port timing of the
 specification. ``RO_THROTTLE_COUNT`` counts slot starts whose preceding cycle,
 the port phase 0, had ``throttle`` high.
 
-An ``RO_WATERMARK`` write is taken in its request cycle, one cycle before the
+An ``RO_WATERMARK`` write is taken in the ready cycle, one cycle before the
 access completes at the port. The throttle compare reads ``high_mark_q`` and
 ``low_mark_q``, copies of the marks that load in the cycle after the write, so
 a write completing in cycle c applies to the occupancy from c + 1 and moves
@@ -205,12 +205,43 @@ with the register.
 Registers
 ---------
 
-``il_ro_buf_regs`` answers in the first cycle of every request, which gives
-the one wait state of the readout range. Counters stop at their maximum, and an
-increment that meets a clearing write leaves 1. Unlisted addresses and writes to
-``RO_OCCUPANCY`` answer with an error. A drop pulses
-``irq_event[IRQ_DERAND_OVERFLOW]`` and a kept window error pulses
-``irq_event[IRQ_WINDOW_ERROR]``.
+``il_ro_buf_regs`` takes every access in two request cycles. The first
+registers the decoded word as a one-hot select, with the error and the
+direction, and holds ``ready`` low. The second raises ``ready``, drives
+``read_data`` from the registers through the select and acts on a write.
+``il_ctl`` completes the access at the port in the cycle after ``ready``, so a
+readout access takes two wait states, or one when it was held through a reset.
+Because the decode and the answer are registered, no output of ``il_ro_buf``
+depends on an input port within a cycle, which the unit layout needs with its
+1100 ps of input and output delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``il_ro_buf_regs``
+     - Port
+   * - a (first request)
+     - select, error and direction registered, ``ready`` low
+     - access phase
+   * - a + 1
+     - ``ready``, ``read_data`` and ``error``, write taken
+     - wait state
+   * - a + 2
+     - request dropped
+     - ``pready``, access completes
+
+A read returns the register of cycle a + 1, the cycle before the completion,
+and a write changes the register from a + 2. Counters stop at their maximum,
+and an increment that meets a clearing write leaves 1. Unlisted addresses and
+writes to ``RO_OCCUPANCY`` answer with an error.
+
+A drop pulses ``irq_event[IRQ_DERAND_OVERFLOW]`` and a kept window error pulses
+``irq_event[IRQ_WINDOW_ERROR]`` at t(s) + 2, the cycle after the unit sees the
+accept. The pulses are registered because the drop and the window error are
+decided from ``slot.accept`` and ``slot.tag.epoch`` of the cycle in which the
+accept is seen. ``IRQ_STATUS`` then holds the cause from t(s) + 3, and the
+three event counters hold their step from t(s) + 2.
 
 The reset marks of ``RO_WATERMARK`` are taken from ``DERAND_EVENTS`` of the
 instance, and elaboration stops with an error when one of them does not fit

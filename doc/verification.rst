@@ -1614,8 +1614,9 @@ register that holds its unconstrained initial value.
      - commit checker
    * - ``il_ro_buf_harness.sv``
      - ``il_ro_buf`` at reduced size with free inputs, or with ``RECORDS`` in
-       the environment given under `Readout records`_. ``RESETS`` frees
-       ``rst`` after the first cycle.
+       the environment given under `Readout records`_. A register request is
+       held with its address, direction, data and strobes until ``ready``, as
+       ``il_ctl`` drives it. ``RESETS`` frees ``rst`` after the first cycle.
    * - ``il_ro_buf_prop.sv``
      - readout order, header and record framing checker
    * - ``il_ro_buf_clock_gate.sv``
@@ -2189,11 +2190,12 @@ the unit's own event net (``zero_ignored``, ``defer``, ``commit`` and
 ``refuse`` in ``il_ctl``, ``accepted``, ``dropped``, ``window_error`` and
 ``throttle_slot`` in ``il_ro_buf``). A write to a control counter clears it
 in the cycle its access completes with ``pready``. A write on the readout
-bus clears in its request cycle, because ``il_ro_buf`` answers every request
-at once. A read completing in cycle c must return the count held in c, and a
-read never changes the count. Both harnesses leave every input free, so an
-induction state may hold any count, 0xFFFFFFFF included. The readout tasks
-set ``RESETS``, which frees ``rst`` after the first cycle.
+bus clears in the cycle in which ``il_ro_buf`` raises ``ready``, and the
+checker takes the access there. A read completing in cycle c must return the
+count held in c, and a read never changes the count. Both harnesses leave
+every other input free, so an induction state may hold any count, 0xFFFFFFFF
+included. The readout tasks set ``RESETS``, which frees ``rst`` after the
+first cycle.
 
 ``il_ctl_counter_prop`` gives the cause of every control counter from the
 ports of ``il_ctl`` alone. Its reference follows the Slot timing, Restart and
@@ -3009,9 +3011,10 @@ Simulation limits
        swept over setup cycles such that, with any count of wait states, one
        point completes in the cycle of the meet, and the testbench checks
        what follows against the model's outcome for the count it saw. In
-       the runs made, the readout accesses took one wait state and the
-       monitoring accesses at most two (the ``apb`` line of the report), so
-       only the outcomes of those counts were checked.
+       the runs made, no access took more than two wait states (the ``apb``
+       line of the report), and ``il_ro_buf`` answers every access that is
+       not held through a reset with two, so only the outcomes of those
+       counts were checked.
        ``meet_readout_counts`` clears the three event counters in the first
        cycle of an accept's window and after it, but a clear at t(s) + 2 to
        t(s) + 4 is checked only as 0 or 1, because the specification places

@@ -241,7 +241,7 @@ untested or weak, with its reason. Failing tests are listed in
   that both orders agree on. See Limits of the tests.
 - Some meets that the specification settles are made only in part. Keyed
   accesses place a monitoring or readout write in the meet cycle whatever its
-  wait states, but only the counts the design took (one for readout, at most
+  wait states, but only the counts the design took (two for readout, at most
   two for monitoring) were checked. Watermark writes are made at the top level
   only to lower the marks, the monitoring causes of `IRQ_STATUS` and an
   `INJECT_CTRL` or `INJECT_SELECT` write at t(N) are not keyed, and a
