@@ -135,7 +135,7 @@ pipeline stage. Slack is in ps, at the WC and BC corners.
 | il_jet_find | full | 21,077 | 156 | 13.0% | 22,042 of 22,042 | 0 | +310.4 / +1,008.2 | +88.1 / +46.5 | 18 min | 10.0 GB, 3 | 026782e |
 | il_eg_find | full | | | | | | | | | | not laid out |
 | il_obj_sort | full | | | | | | | | | | not laid out |
-| il_lnk_rx | `ROWS=6 COLS=6` | | | | | | | | | | not laid out |
+| il_lnk_rx | `ROWS=6 COLS=6` | 15,500 | 169 | 8.9% | 16,114 of 16,114 | 0 | +247.6 / +421.3 | +77.2 / +20.1 | 15 min | 12.2 GB, 3 and 4 | 026782e |
 | il_mon | `ROWS=6 COLS=6 HALO=2 PLANES=2` | | | | | | | | | | not laid out |
 | il_twr_cal | `ROWS=4 COLS=4 HALO=1`, 39,302 cells in `make synth` | | | | | | | | | | not laid out |
 
@@ -167,8 +167,8 @@ untested or weak, with its reason. Failing tests are listed in
 - The CI disk peak is measured with 1 proof and 2 simulation jobs only, and the
   share of /tmp taken by CI could not be told apart from other work.
 - Not every unit has a passing layout on the present sources (see Layout).
-  il_ctl, il_out_fmt and il_jet_find pass on their present RTL. The il_esum pass was taken before its lane
-  registers and the present unit port minimums, and the other six units have
+  il_ctl, il_out_fmt, il_jet_find and il_lnk_rx pass on their present RTL. The il_esum pass was taken before its lane
+  registers and the present unit port minimums, and the other five units have
   not yet been through the whole flow with the present settings.
 - il_twr_cal is laid out at four rows, where `make synth` gives 39,302 cells,
   1.7% under the 40,000 up to which a unit is laid out whole, because its
