@@ -32,12 +32,42 @@ it releases a crossing.
 Register access
 ---------------
 
-An access is decoded in its first request cycle and answered in the second.
-The control unit registers the answer, so every monitoring access takes two
-wait states at the APB port, and ``pready`` comes in the third access cycle.
-A write takes effect in the answer cycle, so the new value holds from the
-cycle in which the access completes. A read returns the value of the answer
-cycle, one cycle before completion.
+``il_mon`` takes every access in two request cycles. The first registers the
+decoded target, index and read-only flag with the direction, and holds
+``ready`` low. The second raises ``ready``, forms ``error`` and ``read_data``
+from those registers and the unit's own state, and acts on a write.
+``il_ctl`` registers the answer and completes the access at the port in the
+cycle after ``ready``, so a monitoring access takes two wait states, or one
+when it was held through a reset. No output of ``il_mon`` depends on an input
+port within a cycle, which the unit layout needs with its 1100 ps of input and
+output delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``il_mon``
+     - Port
+   * - a (first request)
+     - decode and direction registered, ``SPY_DATA`` row read, ``ready`` low
+     - access phase
+   * - a + 1
+     - ``ready``, ``read_data`` and ``error``, write taken
+     - wait state
+   * - a + 2
+     - request dropped
+     - ``pready``, access completes
+
+A write changes its register from a + 2, the cycle in which the access
+completes. A read returns the value of cycle a + 1, one cycle before
+completion.
+
+A ``PATTERN`` write is refused on ``ENABLE``, on its copy for the crossing
+latch and on the hold count. The slot start of an injected crossing is left
+out, because it follows the slot ports in the same cycle. A crossing is
+injected only while the copy is set, and the copy differs from ``ENABLE`` only
+in the cycle after an ``INJECT_CTRL`` write, in which no access is answered, so
+the bus sees the same refusals.
 
 The ``SPY_DATA`` read address goes to the buffer in the first cycle, and the
 word of the addressed link is chosen from the buffer output in the second.
@@ -158,6 +188,11 @@ it stands for. The test pulse and the link-error cause leave a start request,
 and the capture starts at the next slot start.
 A capture writes only while the slot runs, so one that meets a stop continues
 with the first slot after the next start.
+
+The done cause is registered before the port, because the write of the last
+row follows ``slot.running`` and ``slot.slot_start`` in the same cycle. It
+reaches ``bus.irq_event`` in the cycle after that write, and
+``IRQ_STATUS.SPY_DONE`` is set one cycle later.
 
 Pattern injection
 -----------------

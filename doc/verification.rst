@@ -2099,7 +2099,8 @@ after it, which puts ``IRQ_STATUS.LINK_ERROR`` within t(N) + 21 to
 t(N) + 26. The spy reference counts a slot start, a test pulse or a release
 for an arming write answered in cycle c from c + 3, and starts the capture
 at the first slot start after the trigger. An arming or disarming write in
-the cycle of the last row wins, and no done cause is raised. A pattern write
+the cycle of the last row wins, and no done cause is raised. The done cause
+reaches the unit port one cycle after the last row. A pattern write
 is refused while ``ENABLE`` is set and in the slot start of an injected
 crossing and the 26 cycles after it, which ends the refusal at t(N) + 28.
 ``IRQ_STATUS`` is modelled at the APB port of ``il_ctl``, whose harness
@@ -3012,9 +3013,9 @@ Simulation limits
        point completes in the cycle of the meet, and the testbench checks
        what follows against the model's outcome for the count it saw. In
        the runs made, no access took more than two wait states (the ``apb``
-       line of the report), and ``il_ro_buf`` answers every access that is
-       not held through a reset with two, so only the outcomes of those
-       counts were checked.
+       line of the report), and ``il_mon`` and ``il_ro_buf`` answer every
+       access that is not held through a reset with two, so only the outcomes
+       of those counts were checked.
        ``meet_readout_counts`` clears the three event counters in the first
        cycle of an accept's window and after it, but a clear at t(s) + 2 to
        t(s) + 4 is checked only as 0 or 1, because the specification places

@@ -251,6 +251,8 @@ module il_mon_prop
   logic                 capture_write;
   logic [SPY_ROW_W-1:0] row;
   logic                 last_row;
+  logic                 done_cause;
+  logic                 done_cause_q;
 
   assign spy_write = answer_write && word == word_of(REG_SPY_CTRL);
   assign arm = spy_write && strobe[0] && write_data[0];
@@ -328,10 +330,25 @@ module il_mon_prop
       !(spy_write_enable && capture_write) || spy_write_address == row)
   else $error("spy row %0d written where row %0d is next", spy_write_address, row);
 
+  // the unit registers the done cause before its port
+  assign done_cause = last_row && !arm && !disarm;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      done_cause_q <= 1'b0;
+    end else begin
+      done_cause_q <= done_cause;
+    end
+  end
+
   spy_done_cause :
-  assert property (@(posedge clk) disable iff (rst)
-      irq_event[IRQ_SPY_DONE] == (last_row && !arm && !disarm))
-  else $error("spy done cause %0d at row %0d", irq_event[IRQ_SPY_DONE], row);
+  assert property (@(posedge clk) disable iff (rst) irq_event[IRQ_SPY_DONE] == done_cause_q)
+  else
+    $error(
+        "spy done cause %0d where the row of the cycle before gives %0d",
+        irq_event[IRQ_SPY_DONE],
+        done_cause_q
+    );
 
   spy_state :
   assert property (@(posedge clk) disable iff (rst)

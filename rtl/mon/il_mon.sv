@@ -72,6 +72,7 @@ module il_mon
   logic                                          read_only_now;
   logic       [         INDEX_W-1:0]             index_now;
   logic                                          read_only;
+  logic                                          access_write;
   logic       [         INDEX_W-1:0]             index;
   logic       [PATTERN_OFFSET_W-1:0]             pattern_offset;
   logic       [    WORD_INDEX_W-1:0]             pattern_row_now;
@@ -111,6 +112,7 @@ module il_mon
   logic                                          link_error;
   logic                                          selfcheck_event;
   logic                                          spy_done_event;
+  logic                                          spy_done_q;
   logic                                          hot_event;
   logic                                          spy_write_enable;
   logic       [       SPY_ROW_W-1:0]             spy_write_address;
@@ -182,8 +184,9 @@ module il_mon
     end
   end
 
-  // Every access answers in its second access cycle, which gives the spy buffer
-  // its read cycle and keeps the decode off the read multiplexers.
+  // Every access answers in its second access cycle from the decode and
+  // direction registered in the first. This gives the spy buffer its read
+  // cycle and leaves no path from an input port to the answer.
   assign access_start  = bus.request && !pending;
   assign spy_data_read = access_start && target_now == TARGET_SPY_DATA && !bus.write;
 
@@ -199,6 +202,7 @@ module il_mon
     if (rst) begin
       target <= TARGET_NONE;
       read_only <= 1'b0;
+      access_write <= 1'b0;
       index <= '0;
       pattern_row <= '0;
       pattern_link <= '0;
@@ -206,6 +210,7 @@ module il_mon
     end else if (access_start) begin
       target <= target_now;
       read_only <= read_only_now;
+      access_write <= bus.write;
       index <= index_now;
       pattern_row <= pattern_row_now;
       pattern_link <= LINK_W'(pattern_link_now);
@@ -213,9 +218,9 @@ module il_mon
     end
   end
 
-  assign access_error = target == TARGET_NONE || (bus.write && read_only)
-      || (bus.write && target == TARGET_PATTERN && refuse);
-  assign write_done = pending && bus.write && !access_error;
+  assign access_error = target == TARGET_NONE || (access_write && read_only)
+      || (access_write && target == TARGET_PATTERN && refuse);
+  assign write_done = pending && access_write && !access_error;
 
   assign link_write = write_done && target == TARGET_LINK;
   assign rate_write = write_done && target == TARGET_RATE;
@@ -230,7 +235,7 @@ module il_mon
 
   always_comb begin
     bus.read_data = '0;
-    if (pending && !bus.write && !access_error) begin
+    if (pending && !access_write && !access_error) begin
       unique case (target)
         TARGET_LINK: bus.read_data = link_read_data;
         TARGET_RATE: bus.read_data = rate_read_data;
@@ -245,12 +250,23 @@ module il_mon
     end
   end
 
+  // The spy done event follows the slot ports in the cycle of the last
+  // recorded word, so it is registered before the port. It still sets
+  // IRQ_STATUS well inside its window.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      spy_done_q <= 1'b0;
+    end else begin
+      spy_done_q <= spy_done_event;
+    end
+  end
+
   // interrupt causes
   always_comb begin
     bus.irq_event = '0;
     bus.irq_event[IRQ_LINK_ERROR] = link_error;
     bus.irq_event[IRQ_SELFCHECK] = selfcheck_event;
-    bus.irq_event[IRQ_SPY_DONE] = spy_done_event;
+    bus.irq_event[IRQ_SPY_DONE] = spy_done_q;
     bus.irq_event[IRQ_HOT_TOWER] = hot_event;
   end
 

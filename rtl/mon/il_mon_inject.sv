@@ -137,7 +137,11 @@ module il_mon_inject
     end
   end
 
-  assign refuse = enable || hold != '0 || injected_now;
+  // Refuse on enable_seen in place of injected_now, which follows the slot
+  // ports. An injected crossing needs enable_seen, and enable_seen differs from
+  // enable only in the cycle after an INJECT_CTRL write, in which no access
+  // can take a write, so the bus sees the same refusals.
+  assign refuse = enable || enable_seen || hold != '0;
 
   // pattern rows, loaded only by register writes
   // The rows take their clock from a gate of their own, open only for a reset
