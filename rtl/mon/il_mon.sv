@@ -251,8 +251,8 @@ module il_mon
   end
 
   // The spy done event follows the slot ports in the cycle of the last
-  // recorded word, so it is registered before the port. It still sets
-  // IRQ_STATUS well inside its window.
+  // recorded word, so it is registered before the port. IRQ_STATUS.SPY_DONE
+  // is then set at d + 3 for the last word of port cycle d, inside its window.
   always_ff @(posedge clk) begin
     if (rst) begin
       spy_done_q <= 1'b0;
