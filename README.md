@@ -160,8 +160,9 @@ untested or weak, with its reason. Failing tests are listed in
   registers only where a core column lands (the same flip-flops at full size),
   and before `il_ro_buf_regs` passed written marks to the throttle compare a
   cycle later (17 flip-flops), took a register access in two cycles (10
-  flip-flops) and registered its interrupt causes (2 flip-flops). None of
-  them has been repeated on the present RTL.
+  flip-flops) and registered its interrupt causes (2 flip-flops), and before
+  il_mon registered the direction of an access and its spy done cause. None
+  of them has been repeated on the present RTL.
 - CI on eight cores from a fresh clone is not measured on the current sources.
   The 1,600 s run had a warm compiler cache and the earlier job counts.
 - The CI disk peak is measured with 1 proof and 2 simulation jobs only, and the
