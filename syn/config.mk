@@ -42,6 +42,7 @@ export DETAIL_PLACEMENT_ARGS = -max_displacement $(IL_MAX_DISPLACEMENT)
 
 # square die from syn/pnr_size.tcl, given to the flow after its synthesis
 export IL_UTILIZATION = 40
+export IL_MACRO_UTILIZATION = 70
 export CORE_MARGIN = 2
 ifneq ($(strip $(IL_DIE)),)
 export DIE_AREA = 0 0 $(IL_DIE) $(IL_DIE)
