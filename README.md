@@ -83,9 +83,9 @@ make pnr           # layout of the reduced build or of one unit (BLOCK=il_<unit>
 | link faults (CRC errors, crossing mismatches, skews of 0 to 8 words, a link that drops and returns) | statuses, counters, `LINK_STATUS` and the interrupt as the model | 205 of 205 frames exact, 741 register accesses and 5 interrupt checks as the model | `make test TESTS=top/monitor_links` | recorded in f17eae0 |
 | the six monitoring tests | every frame and register read as the model | 997 of 997 frames exact, 7,470 register accesses as the model, at most 2 wait states | `make test TESTS="top/monitor_links top/monitor_hot top/monitor_selfcheck top/monitor_spy top/monitor_inject top/monitor_reset"` | recorded in f17eae0 |
 | a working day at once (occupancy shifts, retunes, link faults, accepts with backpressure, monitoring, a restart) | every frame, event, read and `irq` check as the model | 4,000 of 4,000 frames exact, 96 events and 165 records exact, 2,987 register accesses, 479 `irq` checks | `make test TESTS=top/soak` | recorded in 586c520 |
-| RTL coverage of all tests | 90% of lines and branches, every cover point | 98.1% of lines (2,543 of 2,593), 98.7% of branches (1,065 of 1,079), 31 of 31 cover points, from the 111 passing tests of 113 | `make ci`, coverage phase | final CI run, commit e61fc63 |
-| mutants | each killed, proved equivalent or waived, at most two waived | 30 rows: 24 killed (M03 at seed 1), 5 proved equivalent by eqy, M09 waived (M03 keeps its waiver for other seeds) | `make ci`, mutants phase | final CI run, commit e61fc63 |
-| CI wall time on 8 cores, fresh clone, empty `HOME` | 30 minutes | 1,600 s (26.7 minutes), passed, 4 proof and 4 simulation jobs, with the compiler cache of an earlier run | `.ci/run` (`make ci`) | sources before the present job counts, recorded in 9653ce7 |
+| RTL coverage of all tests | 90% of lines and branches, every cover point | 97.7% of lines (2,596 of 2,658), 98.5% of branches (1,089 of 1,106), 31 of 31 cover points, from the 128 simulation tests of 130 (the other two are model checks) | `make ci`, coverage phase | CI run of commit 660ca4e |
+| mutants | each killed, proved equivalent or waived, at most two waived | 30 rows: 24 killed (M03 at seed 1), 5 proved equivalent by eqy, M09 waived (M03 keeps its waiver for other seeds) | `make ci`, mutants phase | CI run of commit 660ca4e |
+| CI wall time on 8 cores, fresh clone, empty `HOME` | 30 minutes | 394 s (6.6 minutes), passed, 130 tests with none failing, 27 proofs at their CI depths, 30 mutants, empty compiler cache, 4 proof and 6 simulation jobs: lint 133 s, elab 98 s, test 215 s, coverage 1 s, mutants 178 s, formal 386 s, 2,765 s of processor time | `.ci/run` (`make ci`) | commit 660ca4e |
 | CI wall time on 2 cores (`taskset -c 0,1`), fresh clone, empty `HOME` | 90 minutes | 4,820 s (80.3 minutes), passed, 113 tests (2 listed failures), 27 proofs at their CI depths, 30 mutants, empty compiler cache, beside a layout on the other cores: lint 618 s, elab 478 s, test 2,323 s, coverage 3 s, mutants 2,055 s, formal 4,819 s, 9,530 s of processor time | `.ci/run` (`make ci`) | commit e61fc63 |
 | CI disk peak on a fresh clone with 2 simulation jobs and 1 proof job | within the 5 GiB that `.ci/run` checks for | 1.25 GiB in the repository, 0.65 GiB of it compiler cache | `make ci` | recorded in 83fa841 |
 | power at 5% non-quiet towers over power at full occupancy, slow corner, 200-crossing gate-level runs | at most 40% | 39.2% (17.762 mW over 45.325 mW), 1,800 cycles of each test equal to the RTL, 42 SRAM macros take 6.85 and 7.61 mW (5.41 mW leakage in both) | `make power` | netlist of commit 9653ce7 |
@@ -163,8 +163,8 @@ untested or weak, with its reason. Failing tests are listed in
   flip-flops) and registered its interrupt causes (2 flip-flops), and before
   il_mon registered the direction of an access and its spy done cause. None
   of them has been repeated on the present RTL.
-- CI on eight cores from a fresh clone is not measured on the current sources.
-  The 1,600 s run had a warm compiler cache and the earlier job counts.
+- CI on two cores was last measured on commit e61fc63 (4,820 s), before the
+  tests and proofs added since.
 - The CI disk peak is measured with 1 proof and 2 simulation jobs only, and the
   share of /tmp taken by CI could not be told apart from other work.
 - Not every unit has a passing layout on the present sources (see Layout).
