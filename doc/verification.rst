@@ -468,33 +468,23 @@ Verilator adds its own summary lines, which start with ``-``.
 Tests
 -----
 
-Every result below was taken from ``make ci`` on commit 87617ef, run by
+The run times below were taken from ``make ci`` on commit 87617ef, run by
 ``.ci/run`` on a fresh clone with two cores (``taskset -c 0,1``), seed 1, one
 proof job and two simulation jobs. The test phase ran every test once on the
 coverage build with assertions on (``build/test/results.tsv``), and the run
-time is the wall time of the simulation alone. The tests added after that
-commit (``restart_stop_irq``, ``readout_release_edge``, ``readout_copy_start``,
-``readout_reset_held``, ``readout_throttle_edge``, the six ``meet_`` tests and
-``restart_slot_regs``) were run with ``make test``. ``make ci`` on commit
-e61fc63, run the same way (4,820 s), ran all 113 tests: each passed except
-``restart_slot_regs`` in both builds, which failed as listed, and the 27 proofs
-and 30 mutant rows gave the results below again. ``il_ctl`` has since been
-changed to hold ``BCID`` and ``SLOT_INDEX`` from the stop of a restart to the
-next start, and ``restart_slot_regs`` passes in both builds with ``make test``.
-The five meet tests with keyed accesses (``meet_readout_counts``,
-``meet_commit_stop``, ``meet_pattern_hold``, ``meet_hot_release`` and
-``meet_status``) came after that run and were run only with ``make test``, in
-both builds. So were ``meet_throttle_clear``, ``meet_watermark`` and
-``meet_monitor_first``, added later, and ``monitor_meet_spy`` after its arming
-writes were keyed. ``meet_watermark`` failed in both builds until
-``il_ro_buf`` was changed to apply written marks one cycle later. After that
-change it passes in both builds with ``make test``, as do ``unit/ro_buf``,
-which gained the watermark case, every ``readout`` test, ``meet_readout_counts``,
-``meet_status`` and ``meet_throttle_clear``. The ``counters`` and ``ro_order``
-proofs at their CI depths and the rows M25 to M27 gave the results below again,
-and every proof task passed at its full depth with ``make formal``
-(see `Proof results`_). The other tests and mutants have not been run on that
-change.
+time is the wall time of the simulation alone. Tests added after that commit
+were timed with ``make test``.
+
+The results are those of ``make ci`` on commit 660ca4e, run by ``.ci/run`` on a
+fresh clone with eight cores and an empty ``HOME`` (394 s): all 130 tests
+passed, with no listed failure, the 27 proofs passed at their CI depths, and
+the 30 mutant rows gave the results in `Mutants`_. That commit holds the
+``il_ctl`` change that keeps ``BCID`` and ``SLOT_INDEX`` from the stop of a
+restart to the next start, the il_esum lane registers, the ``il_ro_buf``
+register access in two cycles with written marks applied a cycle later and
+registered interrupt causes, and the ``il_mon`` access in two cycles with a
+registered spy done cause. Every proof task also passed at its full depth with
+``make formal`` (see `Proof results`_).
 
 Top-level tests
 ~~~~~~~~~~~~~~~
