@@ -131,21 +131,26 @@ flow+=("IL_DIE=$die" "IL_CORE=$core")
 # The flow's do- targets run a stage without rebuilding the ones before it,
 # which its file targets would do for a folder that has been resumed.
 if [ "$resume" = 1 ]; then
-  [ "$stage" = finish ] || fail "a resumed run goes on to finish, PNR_STAGE must not be set"
   results=$work/results/asap7/$block/base
-  if [ -s "$results/5_route.odb" ]; then
-    steps=(do-finish)
-  elif [ -s "$results/5_1_grt.odb" ]; then
-    steps=(do-5_2_route do-5_3_fillcell do-5_route do-5_route.sdc do-finish)
-  elif [ -s "$results/4_cts.odb" ]; then
-    steps=(do-route do-finish)
-  elif [ -s "$results/3_place.odb" ]; then
-    steps=(do-cts do-route do-finish)
-  else
-    fail "no finished stage after the floorplan in $results, start the run again"
-  fi
+  names=(place cts grt route finish)
+  targets=("do-place" "do-cts" "do-5_1_grt" "do-5_2_route do-5_3_fillcell do-5_route do-5_route.sdc" "do-finish")
+  first=-1
+  for file in 5_route 5_1_grt 4_cts 3_place 2_floorplan; do
+    first=$((first + 1))
+    [ -s "$results/$file.odb" ] && break
+  done
+  [ -s "$results/2_floorplan.odb" ] || fail "no finished floorplan in $results, start the run again"
+  first=$((4 - first))
+  last=4
+  for index in "${!names[@]}"; do
+    [ "${names[index]}" = "$stage" ] && last=$index
+  done
+  steps=()
+  for ((index = first; index <= last; index++)); do
+    steps+=(${targets[index]})
+  done
   echo "pnr: resuming with ${steps[*]}"
-  run_flow "${steps[@]}"
+  [ ${#steps[@]} -eq 0 ] || run_flow "${steps[@]}"
 else
   run_flow "$stage"
 fi
