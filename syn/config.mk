@@ -50,9 +50,13 @@ export CORE_AREA = $(CORE_MARGIN) $(CORE_MARGIN) $(IL_CORE) $(IL_CORE)
 endif
 # il_out_fmt, placed at 0.60, had one 5 um tile in ten above 70% cell area
 # once the hold and repair buffers were in, and its detailed routing stalled
-# with 2,981 violations. At 0.45 the fullest tile held 54%.
+# with 2,981 violations. At 0.45 the fullest tile held 54%. il_eg_find at 0.60
+# left global routing congested with half of every layer kept (GRT-0232), on
+# a die its ports make four times its cell area.
 ifeq ($(IL_BLOCK),il_out_fmt)
 export PLACE_DENSITY ?= 0.45
+else ifeq ($(IL_BLOCK),il_eg_find)
+export PLACE_DENSITY ?= 0.35
 else
 export PLACE_DENSITY ?= 0.60
 endif
@@ -68,10 +72,13 @@ export PRE_GLOBAL_ROUTE_TCL = $(IL_SYN_DIR)/pnr_route.tcl
 # 10%.
 # il_ctl, with a hold buffer or more on each of its 2,655 flip-flop outputs,
 # overflowed at 50% and keeps 30%, below the 34% that global routing gave as
-# its limit (GRT-0704).
+# its limit (GRT-0704). il_eg_find keeps 30% as well, beside its lower
+# placement density.
 ifeq ($(IL_BLOCK),reduced)
 export ROUTING_LAYER_ADJUSTMENT = 0.10
 else ifeq ($(IL_BLOCK),il_ctl)
+export ROUTING_LAYER_ADJUSTMENT = 0.30
+else ifeq ($(IL_BLOCK),il_eg_find)
 export ROUTING_LAYER_ADJUSTMENT = 0.30
 else
 export ROUTING_LAYER_ADJUSTMENT = 0.50
