@@ -124,7 +124,7 @@ its own `make synth` at the size given, with one config and SDC
 neighbouring unit on the same clock tree, so its minimum delays are those of
 that register (`DFFHQx4`), and its maximum delays are the board's. Units past
 40,000 cells at full size are laid out at a named smaller size that keeps every
-pipeline stage. Slack is in ps, at the WC and BC corners.
+pipeline stage, except il_obj_sort, whose 43,860 cells went through whole. Slack is in ps, at the WC and BC corners.
 
 | Unit | Size | Cells | Die (µm) | Utilization | Nets routed | DRC | Setup WC / BC | Hold WC / BC | Run time | Memory, cores | Sources |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -134,7 +134,7 @@ pipeline stage. Slack is in ps, at the WC and BC corners.
 | il_out_fmt | full | 26,344 | 151 | 19.2% | 27,065 of 27,065 | 0 | +400.0 / +1,045.2 | +56.3 / +41.7 | 27 min | 10.1 GB, 3 | a1db88a |
 | il_jet_find | full | 21,077 | 156 | 13.0% | 22,042 of 22,042 | 0 | +310.4 / +1,008.2 | +88.1 / +46.5 | 18 min | 10.0 GB, 3 | 026782e |
 | il_eg_find | full | | | | | | | | | | not laid out |
-| il_obj_sort | full | | | | | | | | | | not laid out |
+| il_obj_sort | full | 44,800 | 123 | 40.4% | 45,152 of 45,152 | 0 | +255.7 / +1,038.8 | +89.8 / +34.6 | 39 min | 13.3 GB, 2 and 3 | 47771ec |
 | il_lnk_rx | `ROWS=6 COLS=6` | 15,500 | 169 | 8.9% | 16,114 of 16,114 | 0 | +247.6 / +421.3 | +77.2 / +20.1 | 15 min | 12.2 GB, 3 and 4 | 026782e |
 | il_mon | `ROWS=6 COLS=6 HALO=2 PLANES=2` | | | | | | | | | | not laid out |
 | il_twr_cal | `ROWS=4 COLS=4 HALO=1`, 39,302 cells in `make synth` | | | | | | | | | | not laid out |
@@ -168,8 +168,9 @@ untested or weak, with its reason. Failing tests are listed in
 - The CI disk peak is measured with 1 proof and 2 simulation jobs only, and the
   share of /tmp taken by CI could not be told apart from other work.
 - Not every unit has a passing layout on the present sources (see Layout).
-  il_ctl, il_out_fmt, il_jet_find and il_lnk_rx pass on their present RTL. The il_esum pass was taken before its lane
-  registers and the present unit port minimums, and the other five units have
+  il_ctl, il_out_fmt, il_jet_find, il_lnk_rx and il_obj_sort pass on their
+  present RTL. The il_esum pass was taken before its lane
+  registers and the present unit port minimums, and the other four units have
   not yet been through the whole flow with the present settings.
 - il_twr_cal is laid out at four rows, where `make synth` gives 39,302 cells,
   1.7% under the 40,000 up to which a unit is laid out whole, because its
