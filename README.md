@@ -124,7 +124,8 @@ its own `make synth` at the size given, with one config and SDC
 neighbouring unit on the same clock tree, so its minimum delays are those of
 that register (`DFFHQx4`), and its maximum delays are the board's. Units past
 40,000 cells at full size are laid out at a named smaller size that keeps every
-pipeline stage, except il_obj_sort, whose 43,860 cells went through whole. Slack is in ps, at the WC and BC corners.
+pipeline stage, except il_obj_sort, whose 43,860 cells went through whole.
+Slack is in ps, at the WC and BC corners.
 
 | Unit | Size | Cells | Die (µm) | Utilization | Nets routed | DRC | Setup WC / BC | Hold WC / BC | Run time | Memory, cores | Sources |
 |---|---|---|---|---|---|---|---|---|---|---|---|
