@@ -131,7 +131,7 @@ Slack is in ps, at the WC and BC corners.
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | il_ctl | full | 24,876 | 88 | 46.6% | 24,864 of 24,864 | 0 | +221.6 / +411.9 | +62.4 / +39.1 | 27 min | 7.9 GB, 3 | 781d9e6 |
 | il_esum | full | 20,896 | 153 | 11.0% | 22,433 of 22,433 | 0 | +50.4 / +916.9 | +87.1 / +25.2 | 55 min | 12.2 GB, 6 | a7ae7f6, before the lane registers of 9b31ccc and the unit port minimums of bac9780 |
-| il_ro_buf | `ROWS=6 COLS=6 HALO=1 PIPE_DEPTH=512 DERAND_EVENTS=16`, 11 SRAM macros | | | | | | | | | | not laid out |
+| il_ro_buf | `ROWS=6 COLS=6 HALO=1 PIPE_DEPTH=512 DERAND_EVENTS=16`, 11 SRAM macros | 41,551 | 240 | 63.3% | 42,210 of 42,210 | 0 | +162.1 / +919.5 | +49.5 / +14.3 | 58 min | 18.6 GB, 2 and 4 | 47771ec |
 | il_out_fmt | full | 26,344 | 151 | 19.2% | 27,065 of 27,065 | 0 | +400.0 / +1,045.2 | +56.3 / +41.7 | 27 min | 10.1 GB, 3 | a1db88a |
 | il_jet_find | full | 21,077 | 156 | 13.0% | 22,042 of 22,042 | 0 | +310.4 / +1,008.2 | +88.1 / +46.5 | 18 min | 10.0 GB, 3 | 026782e |
 | il_eg_find | full | | | | | | | | | | not laid out |
@@ -169,10 +169,12 @@ untested or weak, with its reason. Failing tests are listed in
 - The CI disk peak is measured with 1 proof and 2 simulation jobs only, and the
   share of /tmp taken by CI could not be told apart from other work.
 - Not every unit has a passing layout on the present sources (see Layout).
-  il_ctl, il_out_fmt, il_jet_find, il_lnk_rx and il_obj_sort pass on their
-  present RTL. The il_esum pass was taken before its lane
-  registers and the present unit port minimums, and the other four units have
-  not yet been through the whole flow with the present settings.
+  il_ctl, il_out_fmt, il_jet_find, il_lnk_rx, il_obj_sort and il_ro_buf pass
+  on their present RTL. The il_esum pass was taken before its lane
+  registers and the present unit port minimums, and il_eg_find,
+  il_mon and il_twr_cal have not yet been through the whole flow with the
+  present settings. The detailed routing of il_ro_buf took 18.6 GB, so it
+  runs alone.
 - il_twr_cal is laid out at four rows, where `make synth` gives 39,302 cells,
   1.7% under the 40,000 up to which a unit is laid out whole, because its
   cells grow by about 3,100 a tower and two rows would leave no halo.
