@@ -134,11 +134,11 @@ Slack is in ps, at the WC and BC corners.
 | il_ro_buf | `ROWS=6 COLS=6 HALO=1 PIPE_DEPTH=512 DERAND_EVENTS=16`, 11 SRAM macros | 41,551 | 240 | 63.3% | 42,210 of 42,210 | 0 | +162.1 / +919.5 | +49.5 / +14.3 | 58 min | 18.6 GB, 2 and 4 | 47771ec |
 | il_out_fmt | full | 26,344 | 151 | 19.2% | 27,065 of 27,065 | 0 | +400.0 / +1,045.2 | +56.3 / +41.7 | 27 min | 10.1 GB, 3 | a1db88a |
 | il_jet_find | full | 21,077 | 156 | 13.0% | 22,042 of 22,042 | 0 | +310.4 / +1,008.2 | +88.1 / +46.5 | 18 min | 10.0 GB, 3 | 026782e |
-| il_eg_find | full | | | | | | | | | | not laid out |
+| il_eg_find | full | | 157 | | | | | | | | global routing on 999786f without overflow, detailed routing not finished |
 | il_obj_sort | full | 44,800 | 123 | 40.4% | 45,152 of 45,152 | 0 | +255.7 / +1,038.8 | +89.8 / +34.6 | 39 min | 13.3 GB, 2 and 3 | 47771ec |
 | il_lnk_rx | `ROWS=6 COLS=6` | 15,500 | 169 | 8.9% | 16,114 of 16,114 | 0 | +247.6 / +421.3 | +77.2 / +20.1 | 15 min | 12.2 GB, 3 and 4 | 026782e |
-| il_mon | `ROWS=6 COLS=6 HALO=2 PLANES=2` | | | | | | | | | | not laid out |
-| il_twr_cal | `ROWS=4 COLS=4 HALO=1`, 39,302 cells in `make synth` | | | | | | | | | | not laid out |
+| il_mon | `ROWS=6 COLS=6 HALO=2 PLANES=2` | | | | | | | | | | global routing only, on 1330552 |
+| il_twr_cal | `ROWS=4 COLS=4 HALO=1`, 39,302 cells in `make synth` | | | | | | | | | | global routing only, on 14ead6d |
 
 il_ctl passed with its 2,655 configuration outputs, each of which needs a hold
 buffer or more at its port, so 12,000 hold buffers were added after the clock
@@ -173,8 +173,11 @@ untested or weak, with its reason. Failing tests are listed in
   on their present RTL. The il_esum pass was taken before its lane
   registers and the present unit port minimums, and il_eg_find,
   il_mon and il_twr_cal have not yet been through the whole flow with the
-  present settings. The detailed routing of il_ro_buf took 18.6 GB, so it
-  runs alone.
+  present settings. il_eg_find stopped in global routing with congestion
+  (GRT-0232) at a placement density of 0.60. At 0.35 with 30% of every layer
+  kept its global routing has no overflow, and its detailed routing has not
+  finished. il_mon and il_twr_cal have been taken to global routing only. The
+  detailed routing of il_ro_buf took 18.6 GB, so it runs alone.
 - il_twr_cal is laid out at four rows, where `make synth` gives 39,302 cells,
   1.7% under the 40,000 up to which a unit is laid out whole, because its
   cells grow by about 3,100 a tower and two rows would leave no halo.
