@@ -52,10 +52,14 @@ endif
 # once the hold and repair buffers were in, and its detailed routing stalled
 # with 2,981 violations. At 0.45 the fullest tile held 54%. il_eg_find at 0.60
 # left global routing congested with half of every layer kept (GRT-0232), on
-# a die its ports make four times its cell area.
+# a die its ports make four times its cell area. il_mon at 0.60 left 3,346
+# overflows in global routing, most on M6 and M4 between its 1,152 pattern
+# outputs at the left edge and the cells drawn together in the middle.
 ifeq ($(IL_BLOCK),il_out_fmt)
 export PLACE_DENSITY ?= 0.45
 else ifeq ($(IL_BLOCK),il_eg_find)
+export PLACE_DENSITY ?= 0.35
+else ifeq ($(IL_BLOCK),il_mon)
 export PLACE_DENSITY ?= 0.35
 else
 export PLACE_DENSITY ?= 0.60
@@ -72,13 +76,15 @@ export PRE_GLOBAL_ROUTE_TCL = $(IL_SYN_DIR)/pnr_route.tcl
 # 10%.
 # il_ctl, with a hold buffer or more on each of its 2,655 flip-flop outputs,
 # overflowed at 50% and keeps 30%, below the 34% that global routing gave as
-# its limit (GRT-0704). il_eg_find keeps 30% as well, beside its lower
-# placement density.
+# its limit (GRT-0704). il_eg_find and il_mon keep 30% as well, beside their
+# lower placement density.
 ifeq ($(IL_BLOCK),reduced)
 export ROUTING_LAYER_ADJUSTMENT = 0.10
 else ifeq ($(IL_BLOCK),il_ctl)
 export ROUTING_LAYER_ADJUSTMENT = 0.30
 else ifeq ($(IL_BLOCK),il_eg_find)
+export ROUTING_LAYER_ADJUSTMENT = 0.30
+else ifeq ($(IL_BLOCK),il_mon)
 export ROUTING_LAYER_ADJUSTMENT = 0.30
 else
 export ROUTING_LAYER_ADJUSTMENT = 0.50
