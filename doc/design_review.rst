@@ -5,9 +5,10 @@ The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on one piece of state, full queues, errors and
 resets in mid-operation, and the cycle and power budgets. Each finding below
 failed on the plan as first written and was fixed in the plan before the RTL
-was written. The last column names the tests that drive the failing case, by
-their ids in the test lists of the Verification document, or the make target
-whose run shows the figure, and says so where nothing drives it.
+was written. The last column names the tests that drive the failing case and
+check its result, by their ids (Build and verification flow, Tests), the proof
+tasks as file and task (Verification, Proof results), or the make target whose
+run shows the figure, and says so where nothing drives it.
 
 Findings on the plan
 --------------------
@@ -40,7 +41,10 @@ Findings on the plan
        ``unit/ctl`` (commits, deferral, bank contents against its model), and
        bank switches with crossings of both epochs in flight in
        ``unit/twr_cal``, ``unit/eg_find``, ``unit/jet_find`` and
-       ``unit/esum``.
+       ``unit/esum``, ``unit/lnk_rx`` (link masks changed at commits with
+       links at skews 0 and 8), and the ``ctl_commit`` tasks (a bank written
+       only when no crossing of its epoch is alive, the epoch fixed through
+       a slot).
    * - R2
      - Link buffers chosen by bit 0 of the header crossing number. A header with
        bit 0 flipped lands in the buffer of crossing N − 1 one cycle before it
@@ -54,7 +58,10 @@ Findings on the plan
        frame one word early and one nine words late, orbits of 13 and 14
        crossings), ``top/link_faults`` (crossing-number errors in random bits,
        headers one word early and nine words late on down and aligned
-       links).
+       links), and the ``lnk_rx_align`` tasks ``link0``, ``link4``,
+       ``link8``, ``any`` and ``wide4`` (a link released good carries the
+       towers of the frame that the specification assigns to the crossing,
+       with the CRC left out).
    * - R3
      - Two buffers per link. At skew 0 the header of crossing N + 2 reopens the
        buffer one cycle before the first word of N is released, so N is
@@ -63,7 +70,10 @@ Findings on the plan
      - Three buffers per link. The verdict, header check and completeness are
        latched into a release register at the verdict.
      - ``unit/lnk_rx`` (skews 0 and 8 side by side, then every skew),
-       ``top/physics`` (links at fixed skews 0 to 8).
+       ``top/physics`` (links at fixed skews 0 to 8), and the
+       ``lnk_rx_align`` tasks ``link0``, ``link4`` and ``link8``, whose full
+       depth of 45 cycles (``make formal``) reaches the frames of the fourth
+       crossing in the buffer of the first.
    * - R4
      - Local maximum taken on 3 by 3 window sums. A deposit in one super-tower
        gives nine equal windows, the top-left one wins and its centre is below
@@ -85,7 +95,9 @@ Findings on the plan
      - A mode bit per code. Electron codes come from electron-mode thresholds
        with the ratio cut, then code 0 below the quiet bound, then the lowest
        quiet-mode code whose bound exceeds EM + HAD, otherwise 7.
-     - ``unit/twr_cal`` (code 4 a quiet level between electron codes),
+     - ``unit/twr_cal`` (code 4 a quiet level at 30 between electron
+       codes, with an electron of EM 35 classed 3 and a hadronic neighbour of
+       a plane-5 electron classed 4),
        ``unit/eg_find`` (a quiet level below the top planes with its own plane
        off), ``top/physics`` (a menu with a quiet-mode code 3 and its plane
        off).
@@ -96,8 +108,9 @@ Findings on the plan
      - 12-bit tower ET that cannot overflow, saturation only from code 0xFF,
        wider sums.
      - ``unit/twr_cal`` (every code of both layers against every factor,
-       0xC0 to 0xFE and 0xFF among them), ``top/corners``
-       (saturated towers and sum overflow).
+       0xC0 to 0xFE and 0xFF among them), ``unit/esum`` (every tower
+       saturated), ``top/corners`` (saturated towers, every tower at 0xFE
+       with no saturation and every tower saturated).
    * - R7
      - Readout rows and windows addressed by crossing number. After an orbit
        wrap by crossing-zero, or after reset, a window maps to a row written by
@@ -109,8 +122,14 @@ Findings on the plan
      - ``top/readout_orbit`` (orbits of 25 and 7 crossings with accepts
        within L after each reload, accepts with the first crossing-zero and
        with the one after a restart, windows before the start and into drain
-       slots), ``unit/ro_buf`` and ``unit/ro_buf_reduced`` (window limits,
-       windows before the start and across a restart drain).
+       slots), ``top/readout_reset_stale`` and
+       ``top/readout_reset_stale_random`` (rows last written before a reset
+       read by windows after it), ``unit/ro_buf`` and
+       ``unit/ro_buf_reduced`` (window limits, windows before the start and
+       across a restart drain, an accept in the first cycle after a one-cycle
+       reset), and the ``ro_order`` tasks ``records`` and ``contents`` (each
+       record from its own window slot, lost only after its row was
+       rewritten).
    * - R8
      - Pattern injection needed 36 words per cycle from a one-port 32-bit RAM,
        and its enable and pattern could change in mid-crossing, giving a
@@ -126,7 +145,11 @@ Findings on the plan
        t(N) + 1, the selection changed in mid-crossing, refusal up to
        t(N) + 28), ``unit/lnk_rx`` (the receivers' injection path),
        ``top/readout_inject`` (the readout records of injected
-       crossings).
+       crossings), ``top/monitor_meet_inject`` and
+       ``top/monitor_meet_select`` (``ENABLE`` and ``INJECT_SELECT``
+       written 9 to 0 cycles before t(N)), ``top/meet_pattern_hold``
+       (pattern writes completing at t(N) + 28 and t(N) + 29), and the
+       ``mon`` task ``unit`` (pattern write refusal).
    * - R9
      - With column-level gating only and free-running macro clocks, the fixed
        clock power makes the ratio of 5% to full-occupancy power about 60 to 70%
@@ -140,8 +163,10 @@ Findings on the plan
        5% non-quiet towers, ``power_low``, and at full occupancy,
        ``power_full``) gives a ratio of 39.2% (17.762 mW over 45.325 mW),
        within the target. The SRAM macros take 6.9 and 7.6 mW, 5.4 mW of it
-       leakage in both tests. The rules that hold each part still are in the
-       Power section of the specification.
+       leakage in both tests. The run was made on the netlist of commit
+       9653ce7 and has not been repeated on the present RTL (README, Known
+       issues). The rules that hold each part still are in the Power section
+       of the specification.
    * - R10
      - The selection built as a full-rate network of about 800 compare-exchange
        elements takes a new set every cycle though one arrives per slot, and it
@@ -151,7 +176,10 @@ Findings on the plan
        about 40,000 cells laid out unit by unit at a named reduced size.
      - ``unit/obj_sort`` (random keys at the full arrival rate, aligned and
        skewed, on 8 rows and 1 row). The cell count of each unit comes from
-       ``make synth`` (README, Measured results).
+       ``make synth`` (README, Measured results), and ``make pnr
+       BLOCK=il_<unit>`` lays out each unit at its size (README, Layout).
+       il_lnk_rx and il_ro_buf pass at their reduced sizes. il_mon and
+       il_twr_cal have been taken to global routing only.
    * - R11
      - An eight-event derandomizer loses events at full occupancy in the
        acceptance scenario when the accept source ignores the throttle.
@@ -162,6 +190,10 @@ Findings on the plan
        40 crossings on average and at least three apart, W 1 to 3, the second
        at full occupancy with accepts that ignore ``throttle``), 10,000
        crossings each in ``make ci`` and 100,000 in ``make readout-full``.
+       Neither run reports its highest occupancy. ``unit/ro_buf`` (the
+       derandomizer filled to 64 crossings, then two drops) and
+       ``top/readout_resync`` (filled to 63 crossings) check the
+       capacity.
    * - R12
      - The 36 link statuses did not fit in four 1024-bit rows per crossing, and
        a fifth row breaks the copy-rate budget.
@@ -199,7 +231,8 @@ Each was checked against the specification and the design as built.
        the crossing to the release side.
      - ``unit/lnk_rx`` (the crossing-counter wrap with every link at skew
        0, orbits of 13 and 14 crossings), ``top/wrap`` (4,167 crossings
-       through 4095 to 0, orbits of 7, 10, 13, 4, 31 and 1 crossings).
+       through 4095 to 0, orbits of 7, 10, 13, 4, 31 and 1 crossings, links
+       at random skews).
    * - S2
      - A resync during a software update commits a half-written menu, because
        the resync is not synchronized to the register writes. A deferred commit
@@ -212,7 +245,9 @@ Each was checked against the specification and the design as built.
        request until the copy, deferral included.
      - ``unit/ctl`` (refused writes while pending, a request written in the
        cycle of the resync sample, deferral), ``top/regs`` (the same at the
-       ports), ``top/reconfig``.
+       ports, and a write refused in the copy cycle of a deferred commit),
+       ``top/reconfig``, and the ``ctl_commit`` tasks (a commit only after a
+       request, the shadow held from the request to the copy).
    * - S3
      - Quiet flags derived from the class switch off jet registers that still
        hold energy: a geometry-masked group or towers below the code-0 quiet
@@ -235,7 +270,9 @@ Each was checked against the specification and the design as built.
        crossing-zero.
      - ``unit/ctl`` (restart, drain, waiting, a crossing-zero in the stop
        cycle), ``top/restart``, ``top/restart_edges`` (a restart at phase 0
-       and a crossing-zero in the stop cycle).
+       and a crossing-zero in the stop cycle), and the ``latency`` task
+       ``bmc`` (a header only at t(N) + 54, through a restart, its drain, the
+       stop and the next start).
    * - S5
      - Self-check reports false faults when a plane is disabled, since a
        disabled plane produces no flags while the others do.
@@ -244,7 +281,9 @@ Each was checked against the specification and the design as built.
        plane at the self-check threshold whatever the plane enables say, under
        the crossing's own epoch.
      - ``unit/eg_find`` (self-check at every threshold with no plane, some
-       planes and every plane enabled).
+       planes and every plane enabled), ``top/monitor_selfcheck`` (self-check
+       committed with planes 2, 4 and 5 disabled, ``SELFCHECK_STATUS`` and
+       ``SELFCHECK_COUNT`` as the model gives them).
 
 Review of the low-power pipeline
 --------------------------------
@@ -279,8 +318,8 @@ word widths of every build held.
        5% occupancy, which the load enables of il_lnk_rx, il_twr_cal,
        il_obj_sort, il_out_fmt, il_esum, il_jet_find and il_mon were changed
        for at the same time.
-     - ``make power`` on these sources: 39.2%, with 6.85 mW in the macros
-       at 5% against 8.54 mW before the change.
+     - ``make power`` on the netlist of commit 9653ce7: 39.2%, with
+       6.85 mW in the macros at 5% against 8.54 mW before the change.
    * - P2
      - The macro rules sent every array wider than 34 bits to
        ``fakeram7_256x256``, so the 38-bit side array would have become eight
@@ -302,14 +341,18 @@ word widths of every build held.
      - None in the RTL. The path is listed with the other placeholder macro
        timing in the known issues.
      - ``make synth BLOCK=il_ro_buf`` (no pipeline read path among the ten
-       worst). No layout.
+       worst) and ``make pnr BLOCK=il_ro_buf``, which places the macro at the
+       layout size and meets setup and hold at both corners. Both use the
+       placeholder figures, and no run times the path against real macro
+       timing.
    * - P4
      - A word of 256 bits does not divide the rows of the reduced build (16
        bits) or the layout size (64 bits).
      - low
      - A word is 16 towers or the whole row when the row is shorter.
      - ``make lint`` and ``make elab`` of both builds, ``unit/ro_buf`` and
-       ``unit/ro_buf_reduced``. No test runs il_ro_buf at its layout size.
+       ``unit/ro_buf_reduced``. ``make synth BLOCK=il_ro_buf`` builds it at
+       its layout size, where no test runs it.
 
 Meets in the specification
 --------------------------
@@ -347,6 +390,11 @@ chosen, written into the specification and tested at the top level.
      - The write is taken by the commit being made, the same boundary as the
        refusal of shadow writes, so no shadow value written after the copy
        can be pending. A write completing a cycle later makes a new request.
-     - ``top/meet_commit_copy``, ``top_reduced/meet_commit_copy``, for
-       commits made while the slot runs. No test writes ``COMMIT_REQUEST`` in
-       the copy cycle of a commit made while waiting or stopped.
+     - ``top/meet_commit_copy`` and ``top_reduced/meet_commit_copy`` for
+       resync commits, ``top/meet_commit_stop`` and
+       ``top_reduced/meet_commit_stop`` for the commit made at the stop of a
+       restart (writes completing at the stop, in the copy cycle and one
+       cycle later), and ``unit/ctl`` (a second request completing in the
+       copy cycle). A commit requested while the slot waits is copied in the
+       cycle after its write completes, where no other APB access can
+       complete, so the case does not arise there.
