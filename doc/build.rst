@@ -471,7 +471,7 @@ flip-flop. The flow, the checks and the figures are described in
 Continuous integration
 ----------------------
 
-``.ci/run`` installs ``make``, ``g++``, ``python3``, Verilator (with
+``.ci/run`` installs ``make``, ``gcc``, ``g++``, ``python3``, Verilator (with
 ``verilator_coverage``), Yosys and ccache from the Debian archive when they are
 missing, and NumPy from PyPI. slang, the ``read_slang`` plugin, the ASAP7
 platform of OpenROAD-flow-scripts, ``sby``, ``eqy`` and the solver programs

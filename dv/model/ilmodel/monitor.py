@@ -123,7 +123,8 @@ def _register_table():
     table[SPY_CTRL] = ("RW", SPY_CTRL_MASK, 0)
     table[SPY_STATUS] = ("RO", 0x3, 0)
     table[INJECT_CTRL] = ("RW", 0x3, 0)
-    table[inject_select(0)] = ("RW", 0xFFFF_FFFF, 0)
+    # select bits exist for the links of the build only
+    table[inject_select(0)] = ("RW", (1 << min(geo.LINKS, 32)) - 1, 0)
     table[inject_select(1)] = ("RW", (1 << max(geo.LINKS - 32, 0)) - 1, 0)
     for index in range(SPY_WORDS):
         table[SPY_DATA + 4 * index] = ("RO", 0xFFFF_FFFF, None)

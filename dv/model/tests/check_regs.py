@@ -1,6 +1,9 @@
 import itertools
 import re
+import shutil
+import subprocess
 import sys
+import tempfile
 import traceback
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -16,6 +19,12 @@ REGISTER_TABLES = {
     "Shadow registers (access SH)": "shadow",
     "Readout registers": "readout",
     "Monitoring registers": "monitoring",
+}
+REGISTER_COLUMNS = {
+    "control": ["Address", "Name", "Bits", "Access", "Reset", "Description"],
+    "shadow": ["Address", "Name", "Bits", "Reset", "Description"],
+    "readout": ["Address", "Name", "Access", "Reset", "Description"],
+    "monitoring": ["Address", "Name", "Access", "Reset", "Description"],
 }
 
 # the specification names a few fields and values by a symbol or in words only, and the header
@@ -371,13 +380,25 @@ def read_spec(build):
         raise Unreadable(f"interface.rst: derived sizes {derived.groups()} do not follow "
                          f"from the parameters")
 
+    # a register table in another form or under another caption would go unread
+    for position, source in enumerate(text.splitlines(), 1):
+        if re.match(r"\.\. (csv-)?table::", source) or \
+                re.fullmatch(r"\+[-=+]+\+|=+( +=+)+", source.strip()):
+            raise Unreadable(f"interface.rst:{position}: a table that is no list-table")
+
     registers = {}
     seen = set()
     for caption, header, rows, line in tables:
         if caption not in REGISTER_TABLES:
+            if "Address" in header:
+                raise Unreadable(f"interface.rst:{line}: register table '{caption}' is not one "
+                                 f"of {sorted(REGISTER_TABLES)}")
             continue
         seen.add(caption)
         table = REGISTER_TABLES[caption]
+        if header != REGISTER_COLUMNS[table]:
+            raise Unreadable(f"interface.rst:{line}: {caption} has columns {header}, expected "
+                             f"{REGISTER_COLUMNS[table]}")
         for cells in rows:
             register = read_register(cells, table, sizes, line)
             if register.name in registers:
@@ -395,7 +416,7 @@ def read_spec(build):
                                  f"{owners.get(address)} or is no word address")
             owners[address] = register.name
 
-    facts = {"sizes": sizes}
+    facts = {"sizes": sizes, "text": flat}
     _, _, rows, line = find_table(tables, ["Code", "Status", "Condition"])
     facts["status"] = {}
     for cells in rows:
@@ -439,6 +460,7 @@ class Define:
     section: str
     group: str
     others: dict = field(default_factory=dict, repr=False)
+    evaluated: dict = field(default_factory=dict, repr=False)
 
     def value(self, *arguments):
         source = re.sub(r"\b(0x[0-9A-Fa-f]+|\d+)[uU]\b", r"\1", self.body)
@@ -453,7 +475,9 @@ class Define:
                 raise Unreadable(f"il_l1calo_regs.h:{self.line}: {name} is not defined")
             names[name] = other.value if other.parameters else other.value()
         names.update(zip(self.parameters, arguments))
-        return eval(code, names) & 0xFFFFFFFF
+        value = eval(code, names) & 0xFFFFFFFF
+        self.evaluated[(self.name, arguments)] = value
+        return value
 
 
 HEADER_SECTIONS = {
@@ -528,8 +552,10 @@ def read_header():
         defines.append(Define(match.group(1)[3:], parameters, match.group(3), first_line, ranges,
                               section, group))
     others = {define.name: define for define in defines}
+    evaluated = {}
     for define in defines:
         define.others = others
+        define.evaluated = evaluated
     return defines
 
 
@@ -543,6 +569,7 @@ def compare_header(registers, facts):
     if len(by_name) != len(defines):
         errors.append("header defines a name twice")
     header_fields = {}
+    tokens = {}
     addressed = {}
     resets = {}
 
@@ -574,7 +601,7 @@ def compare_header(registers, facts):
                     addressed[owner] = define
                     for index in register.indices():
                         if define.value(*index) != register.address(*index):
-                            errors.append(f"{owner}{list(index)}: header address "
+                            errors.append(f"{owner}{list(index) if index else ''}: header address "
                                           f"{define.value(*index):#06x}, spec "
                                           f"{register.address(*index):#06x}")
                             break
@@ -584,6 +611,10 @@ def compare_header(registers, facts):
                     if define.group == "counters" and register.access != "RC":
                         errors.append(f"{owner}: a counter in the header, access "
                                       f"{register.access} in the spec")
+                    if define.section == "control" and define.group != "counters" and \
+                            register.access == "RC":
+                        errors.append(f"{owner}: access RC in the spec, not in the header's "
+                                      f"counter group")
             elif suffix in ("RESET", "VALUE"):
                 resets[owner] = define
                 if define.parameters and not check_ranges(define, register):
@@ -599,6 +630,7 @@ def compare_header(registers, facts):
                 field_name = suffix.rpartition("_")[0]
                 kind = suffix.rpartition("_")[2]
                 header_fields.setdefault((owner, field_name), {})[kind] = define.value()
+                tokens[(owner, field_name)] = define.name[:-len(kind) - 1]
             continue
         if name in COUNTS:
             expected = len(registers[COUNTS[name]].indices())
@@ -624,6 +656,7 @@ def compare_header(registers, facts):
             errors.append(f"{register.name}: nonzero reset {expected:#x} not in the header")
 
     # fields
+    matched_fields = {}
     for key, kinds in header_fields.items():
         if key[0] == "enum":
             errors += compare_enum(key[1], kinds, registers, facts)
@@ -639,6 +672,12 @@ def compare_header(registers, facts):
             errors.append(f"{owner}_{name}: mask {mask:#x} is not a field at bit {shift}")
             continue
         spec_field = match_field(register, name)
+        twin = next((other for other, item in matched_fields.items()
+                     if item is spec_field and other[0] == owner), None)
+        if spec_field is not None and twin is not None:
+            errors.append(f"{owner}_{name} and {owner}_{twin[1]}: two header fields for one "
+                          f"field of the specification")
+        matched_fields[key] = spec_field
         if spec_field is None:
             errors.append(f"{owner}.{name or '(value)'}: in the header, not in the specification")
         elif (spec_field.low, spec_field.width) != (shift, width):
@@ -656,7 +695,49 @@ def compare_header(registers, facts):
                               f"specification, not in the header")
     if "reduced" in HEADER.read_text().lower():
         errors.append("the header mentions the reduced build, which this check does not read")
+    fields = {tokens[key]: item for key, item in matched_fields.items() if item is not None}
+    errors += compare_compiled(defines[0].evaluated if defines else {}, fields)
     return errors, len(defines)
+
+
+def compare_compiled(evaluated, fields):
+    """Compile the header with the C compiler and compare every value the check read from
+    it, and the field helpers on every field, with what the compiled program prints."""
+    compiler = shutil.which("cc")
+    if compiler is None:
+        raise Unreadable("no C compiler (cc) to compile il_l1calo_regs.h")
+    checks = []
+    for (name, arguments), value in sorted(evaluated.items()):
+        call = f"IL_{name}" + (f"({', '.join(map(str, arguments))})" if arguments else "")
+        checks.append((call, value, "the check's reading"))
+    for token, item in sorted(fields.items()):
+        for value in (0xFFFFFFFF, 0xA5A5A5A5, 0x5A5A5A5A, 1):
+            checks.append((f"IL_FIELD_GET({value:#x}u, IL_{token})",
+                           value >> item.low & (1 << item.width) - 1, "the spec field"))
+            checks.append((f"IL_FIELD_PUT(IL_{token}, {value:#x}u)",
+                           value << item.low & item.mask, "the spec field"))
+    program = ["#include <stdio.h>", '#include "il_l1calo_regs.h"', "", "int main(void)", "{"]
+    program += [f'    printf("%lu\\n", (unsigned long)({call}));' for call, _, _ in checks]
+    program += ["    return 0;", "}", ""]
+    with tempfile.TemporaryDirectory() as folder:
+        source = Path(folder) / "regs.c"
+        source.write_text("\n".join(program))
+        binary = Path(folder) / "regs"
+        build = subprocess.run([compiler, "-std=c99", "-Wall", "-Wextra", "-pedantic", "-Werror",
+                                "-I", str(HEADER.parent), "-o", str(binary), str(source)],
+                               capture_output=True, text=True, timeout=120)
+        if build.returncode:
+            raise Unreadable(f"il_l1calo_regs.h does not compile: {build.stderr.strip()}")
+        run = subprocess.run([str(binary)], capture_output=True, text=True, timeout=60)
+    lines = run.stdout.split()
+    if run.returncode or len(lines) != len(checks):
+        raise Unreadable(f"the compiled header check printed {len(lines)} of {len(checks)} "
+                         f"values, exit code {run.returncode}")
+    errors = []
+    for (call, wanted, source_name), text in zip(checks, lines):
+        if int(text) != wanted:
+            errors.append(f"{call}: compiled {int(text):#x}, {source_name} {wanted:#x}")
+    return errors
 
 
 def match_field(register, name):
@@ -714,8 +795,18 @@ def compare_extra(name, define, registers, facts, errors):
             errors.append(f"{label}: header {got}, spec {wanted}")
         return True
 
+    # the range comment of a helper is read only for the plane bits
+    planes = range(1, sizes["PLANES"] + 1)
+    plane_bits = ("PLANE_CTRL_ENABLE_PLANE", "SELFCHECK_STATUS_PLANE")
+    if name in plane_bits and define.ranges:
+        expect(f"{name} range in its comment", define.ranges.get(define.parameters[0]), planes)
+    elif define.ranges:
+        errors.append(f"{name}: the range in its comment is not compared")
+
+    # the field helpers are compiled and compared in compare_compiled
     if name in ("FIELD_GET", "FIELD_PUT"):
-        return define.parameters in (("value", "field"), ("field", "x"))
+        return define.parameters == {"FIELD_GET": ("value", "field"),
+                                     "FIELD_PUT": ("field", "x")}[name]
     if name == "LINKS":
         return expect(name, define.value(), sizes["LINKS"])
     if name == "GEOM_GROUPS":
@@ -733,7 +824,7 @@ def compare_extra(name, define, registers, facts, errors):
         expect("IRQ_MASK against IRQ_STATUS", define.value(), status)
         return expect("IRQ_MASK against IRQ_ENABLE", define.value(),
                       registers["IRQ_ENABLE"].mask(sizes))
-    if name in ("PLANE_CTRL_ENABLE_PLANE", "SELFCHECK_STATUS_PLANE"):
+    if name in plane_bits:
         if name == "PLANE_CTRL_ENABLE_PLANE":
             text = registers["PLANE_CTRL"].field("ENABLE").text
             expect(f"{name} field width", registers["PLANE_CTRL"].field("ENABLE").width,
@@ -742,7 +833,7 @@ def compare_extra(name, define, registers, facts, errors):
             text = registers["SELFCHECK_STATUS"].description
         if not re.search(r"\bbit p \u2212 1 (for|set when) plane p\b", text):
             errors.append(f"{name}: the specification does not give bit p \u2212 1 for plane p")
-        for plane in range(1, sizes["PLANES"] + 1):
+        for plane in planes:
             expect(f"{name}({plane})", define.value(plane), 1 << (plane - 1))
         return True
     bitmaps = {"LINK_MASK": ("LINKS", registers["LINK_MASK"]),
@@ -863,6 +954,216 @@ def compare_model(registers, facts, build):
             label = regs.name(address)
             expect_model(errors, f"{label} implemented bits", mask, register.mask(sizes, word))
             expect_model(errors, f"{label} reset", reset, register.reset_at(index))
+
+        # the part of the map of every word address
+        kinds = {address: "control" for address in addresses}
+        kinds.update((address, "shadow") for address in spec_shadow)
+        wrong = []
+        for address in range(0, 0x10000, 4):
+            wanted = kinds.get(address, "unmapped")
+            for part, (first, last) in (("mon", facts["mon"]), ("readout", facts["readout"])):
+                if first <= address <= last:
+                    wanted = part
+            if regs.region_of(address) != wanted:
+                wrong.append(f"{address:#06x} (model {regs.region_of(address)}, spec {wanted})")
+        if wrong:
+            errors.append(f"regs.region_of differs at {len(wrong)} addresses: "
+                          f"{', '.join(wrong[:4])}")
+    finally:
+        geo.use("full")
+    return errors, notes
+
+
+# monitor.py constants of a field, as register, field and value (None for the field mask)
+MONITOR_FIELDS = {
+    "SPY_ARMED": ("SPY_STATUS", "ARMED", None),
+    "SPY_DONE": ("SPY_STATUS", "DONE", None),
+    "INJECT_ENABLE": ("INJECT_CTRL", "ENABLE", None),
+    "INJECT_EVERY": ("INJECT_CTRL", "MODE", "every crossing"),
+}
+
+# sizes of monitor.py, as the register and index symbol they count (None for every index)
+MONITOR_COUNTS = {
+    "SPY_SLOTS": ("SPY_DATA", "q"),
+    "SPY_LINKS": ("SPY_DATA", "n"),
+    "SPY_WORDS": ("SPY_DATA", None),
+    "MAP_WORDS": ("HOT_MAP", None),
+    "PATTERN_WORDS": ("PATTERN", None),
+}
+
+# readout.py steps this counter on its own path, apart from COUNTERS
+READOUT_COUNTERS_APART = {"RO_THROTTLE_COUNT"}
+
+
+def spec_sentence(facts, pattern):
+    match = re.search(pattern, facts["text"])
+    if not match:
+        raise Unreadable(f"interface.rst: cannot find '{pattern}'")
+    return match
+
+
+def monitoring_map(registers, facts, full_registers, full_facts, build):
+    """address: (register, index, word, implemented bits or None, reset) of the readout and
+    monitoring registers of a build, and the addresses that the specification leaves open."""
+    sizes = facts["sizes"]
+    last_link = spec_sentence(
+        facts, r"In the reduced build the link registers, ``INJECT_SELECT`` bits and "
+               r"``PATTERN`` words exist for links 0 to ``LINKS`` \u2212 1 \((\d+)\) only, and "
+               r"the addresses of the others are unmapped\.")
+    if build == "reduced" and int(last_link.group(1)) != sizes["LINKS"] - 1:
+        raise Unreadable(f"interface.rst: the reduced build's last link {last_link.group(1)} "
+                         f"is not LINKS - 1")
+    spec_sentence(facts, r"``INJECT_SELECT\[1\]`` stays mapped and reads 0 there\.")
+    spec_sentence(facts, r"Planes that the build does not have read 0\.")
+    compared = spec_sentence(facts, r"the region flag word of every plane p from (\d+) to "
+                                    r"``PLANES`` is compared with that of plane 1\.")
+    towers = sizes["CORE"] ** 2
+    map_words = -(-towers // 32)
+    if len(full_registers["HOT_MAP"].indices()) != -(-full_facts["sizes"]["CORE"] ** 2 // 32):
+        raise Unreadable("interface.rst: the HOT_MAP words do not cover the core towers")
+
+    table = {}
+    open_addresses = {}
+    for register in registers.values():
+        if register.table not in ("readout", "monitoring"):
+            continue
+        indices = register.indices()
+        if register.name == "EG_RATE":
+            # planes that the build does not have stay mapped and read 0
+            indices = full_registers["EG_RATE"].indices()
+        elif register.name == "HOT_MAP":
+            # the row gives eight words, one per 32 core towers of the full build, and the
+            # specification does not say whether the words past the towers of a smaller
+            # build are mapped
+            open_addresses = {register.address(*index): f"HOT_MAP[{index[0]}]"
+                              for index in indices[map_words:]}
+            indices = indices[:map_words]
+        for word, index in enumerate(indices):
+            if register.name == "SELFCHECK_STATUS":
+                first = int(compared.group(1))
+                mask = sum(1 << (plane - 1) for plane in range(first, sizes["PLANES"] + 1))
+            elif register.fields or register.bitmap:
+                mask = register.mask(sizes, word)
+            elif register.access == "RC":
+                mask = facts["counter_max"][0]
+            else:
+                mask = None
+            table[register.address(*index)] = (register, index, word, mask,
+                                               register.reset_at(index))
+    return table, open_addresses
+
+
+def compare_monitor(registers, facts, build):
+    """The readout and monitoring registers of monitor.py and readout.py."""
+    from ilmodel import geometry as geo
+    from ilmodel import monitor as mon
+    from ilmodel import readout
+
+    errors = []
+    notes = []
+    full_registers, full_facts = read_spec("full") if build != "full" else (registers, facts)
+    geo.use(build)
+    try:
+        table, open_addresses = monitoring_map(registers, facts, full_registers, full_facts,
+                                               build)
+        if open_addresses:
+            labels = [open_addresses[address] for address in sorted(open_addresses)]
+            notes.append(f"the specification does not say whether the {build} build maps "
+                         f"{labels[0]} to {labels[-1]}, which are not compared")
+        monitoring = {address: item for address, item in table.items()
+                      if item[0].table == "monitoring"}
+        unstated = sorted({item[0].name for item in monitoring.values() if item[3] is None})
+        notes.append(f"the specification gives no bits of {', '.join(unstated)}, whose "
+                     f"implemented bits are not compared")
+
+        # monitor.py register table
+        for address in sorted((set(monitoring) ^ set(mon.REGISTERS)) - set(open_addresses)):
+            where = "specification" if address in monitoring else "model"
+            errors.append(f"monitoring {address:#06x} ({mon.name(address)}): only in the {where}")
+        for address, (register, index, word, mask, reset) in sorted(monitoring.items()):
+            label = register.name + "".join(f"[{value}]" for value in index)
+            expect_model(errors, f"monitor.name({address:#06x})", mon.name(address), label)
+            entry = mon.REGISTERS.get(address)
+            if entry is None:
+                continue
+            access, model_mask, model_reset = entry
+            expect_model(errors, f"{label} access", access, register.access)
+            if mask is not None:
+                expect_model(errors, f"{label} implemented bits", model_mask, mask)
+            expect_model(errors, f"{label} reset", model_reset, reset)
+
+        # monitor.py constants, functions and sizes
+        for register in registers.values():
+            if register.table != "monitoring":
+                continue
+            addresses = {index: address for address, (item, index, _, _, _) in monitoring.items()
+                         if item is register}
+            first = addresses[min(addresses)]
+            constant = getattr(mon, register.name, None)
+            function = getattr(mon, register.name.lower(), None)
+            if register.name == "LINK_CRC_COUNT":
+                expect_model(errors, "monitor.LINK_BASE", mon.LINK_BASE, first)
+            if constant is not None:
+                expect_model(errors, f"monitor.{register.name}", constant, first)
+            if function is not None:
+                for index, address in sorted(addresses.items()):
+                    expect_model(errors, f"monitor.{register.name.lower()}{index}",
+                                 function(*index), address)
+            if function is None and (register.variables or constant is None):
+                kind = "function" if register.variables else "constant"
+                errors.append(f"{register.name}: no {kind} in monitor.py")
+            mask = register.mask(facts["sizes"])
+            for suffix, wanted in (("RESET", register.reset), ("MASK", mask)):
+                value = getattr(mon, f"{register.name}_{suffix}", None)
+                if value is not None:
+                    expect_model(errors, f"monitor.{register.name}_{suffix}", value, wanted)
+        for name, (owner, field_name, meaning) in MONITOR_FIELDS.items():
+            item = match_field(registers[owner], field_name)
+            if item is None:
+                errors.append(f"monitor.{name}: no field {owner}.{field_name} in the spec")
+                continue
+            wanted = item.mask
+            if meaning is not None:
+                codes = [code for code, text in item.values.items() if text == meaning]
+                if len(codes) != 1:
+                    errors.append(f"monitor.{name}: {owner}.{field_name} has no value "
+                                  f"'{meaning}' in the spec")
+                    continue
+                wanted = codes[0] << item.low
+            expect_model(errors, f"monitor.{name}", getattr(mon, name, None), wanted)
+        for name, (owner, symbol) in MONITOR_COUNTS.items():
+            indices = [item[1] for item in monitoring.values() if item[0].name == owner]
+            if symbol is None:
+                wanted = len(indices)
+            else:
+                wanted = len(registers[owner].ranges[symbol])
+            expect_model(errors, f"monitor.{name}", getattr(mon, name, None), wanted)
+        pattern = registers["PATTERN"].address
+        expect_model(errors, "monitor.LINK_STRIDE", mon.LINK_STRIDE,
+                     (pattern(1, 0) - pattern(0, 0)) // 4)
+
+        # readout.py
+        spec_readout = {register.address(): register for register in registers.values()
+                        if register.table == "readout"}
+        expect_model(errors, "readout.NAMES addresses", [hex(key) for key in sorted(readout.NAMES)],
+                     [hex(key) for key in sorted(spec_readout)])
+        for address, register in sorted(spec_readout.items()):
+            expect_model(errors, f"readout.NAMES[{address:#06x}]", readout.NAMES.get(address),
+                         register.name)
+            expect_model(errors, f"readout.{register.name}", getattr(readout, register.name, None),
+                         address)
+        counters = {register.name for register in spec_readout.values()
+                    if register.access == "RC"}
+        model_counters = {readout.NAMES.get(address, hex(address))
+                          for address in readout.COUNTERS}
+        expect_model(errors, "readout.COUNTERS", sorted(model_counters),
+                     sorted(counters - READOUT_COUNTERS_APART))
+        watermark = registers["RO_WATERMARK"]
+        expect_model(errors, "readout.WATERMARK_MASK", readout.WATERMARK_MASK,
+                     watermark.mask(facts["sizes"]))
+        expect_model(errors, "readout.watermark_reset()", readout.watermark_reset(),
+                     watermark.reset_at(()))
+        expect_model(errors, "readout.COUNTER_MAX", readout.COUNTER_MAX, facts["counter_max"][0])
     finally:
         geo.use("full")
     return errors, notes
@@ -893,6 +1194,18 @@ def check_model_reduced():
     assert not errors, "; ".join(errors)
 
 
+def check_monitor_full():
+    registers, facts = read_spec("full")
+    errors, _ = compare_monitor(registers, facts, "full")
+    assert not errors, "; ".join(errors)
+
+
+def check_monitor_reduced():
+    registers, facts = read_spec("reduced")
+    errors, _ = compare_monitor(registers, facts, "reduced")
+    assert not errors, "; ".join(errors)
+
+
 def attempt(action):
     """The result of action, or None once the reason it could not run is printed."""
     try:
@@ -914,7 +1227,8 @@ def main():
         registers, facts = spec
         fields = sum(len(register.fields) for register in registers.values())
         print(f"spec, {build} build: {len(registers)} registers, {fields} fields")
-        parts = [("model", lambda: compare_model(registers, facts, build))]
+        parts = [("model", lambda: compare_model(registers, facts, build)),
+                 ("monitoring model", lambda: compare_monitor(registers, facts, build))]
         if build == "full":
             parts.insert(0, ("header", lambda: compare_header(registers, facts)))
         for label, compare in parts:
