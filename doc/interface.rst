@@ -1429,7 +1429,7 @@ the last injected crossing N. Reads of ``PATTERN`` are always allowed.
 In the reduced build the link registers, ``INJECT_SELECT`` bits and
 ``PATTERN`` words exist for links 0 to ``LINKS`` − 1 (8) only, and the
 addresses of the others are unmapped. ``INJECT_SELECT[1]`` stays mapped and
-reads 0 there. ``SPY_DATA`` and ``PATTERN`` are read
+reads 0 there, and so do the ``HOT_MAP`` words past the core towers. ``SPY_DATA`` and ``PATTERN`` are read
 with at least two wait states. ``SPY_CTRL`` bit 0 reads 1 while armed, so the
 register reads back as written until the capture ends.
 

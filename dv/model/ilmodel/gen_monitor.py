@@ -1146,6 +1146,7 @@ def monitor_small():
     read_all(case, [mon.link_down_count(silent), mon.link_status(silent), mon.pattern(1, 1),
                     mon.pattern(7, links - 1)])
     read_all(case, [mon.eg_rate(plane) for plane in range(1, geo.FULL.planes + 1)])
+    read_all(case, [mon.hot_map(word) for word in range(8)])
     for address in (mon.link_crc_count(links), mon.link_status(35), mon.pattern(0, links),
                     mon.pattern(7, 35), mon.JET_RATE + 4):
         if address not in mon.REGISTERS:

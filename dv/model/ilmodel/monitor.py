@@ -115,8 +115,9 @@ def _register_table():
         table[eg_rate(plane)] = ("RC", 0xFFFF_FFFF, 0)
     table[JET_RATE] = ("RC", 0xFFFF_FFFF, 0)
     table[HOT_CTRL] = ("RW", 0xFFFF_FFFF, HOT_CTRL_RESET)
-    for word in range(MAP_WORDS):
-        table[hot_map(word)] = ("RO", 0xFFFF_FFFF, 0)
+    # words past the core towers stay mapped and read 0
+    for word in range(8):
+        table[hot_map(word)] = ("RO", 0xFFFF_FFFF if word < MAP_WORDS else 0, 0)
     table[OCCUPANCY] = ("RO", 0xFFFF_FFFF, 0)
     table[SELFCHECK_STATUS] = ("W1C", (1 << geo.PLANES) - 2, 0)
     table[SELFCHECK_COUNT] = ("RC", 0xFFFF_FFFF, 0)
@@ -163,7 +164,7 @@ def name(address):
         index = (address - PATTERN) // 4
         return f"PATTERN[{index // LINK_STRIDE}][{index % LINK_STRIDE}]"
     names = {EG_RATE + 4 * p: f"EG_RATE[{p + 1}]" for p in range(geo.FULL.planes)}
-    names.update({hot_map(q): f"HOT_MAP[{q}]" for q in range(MAP_WORDS)})
+    names.update({hot_map(q): f"HOT_MAP[{q}]" for q in range(8)})
     names.update({JET_RATE: "JET_RATE", HOT_CTRL: "HOT_CTRL", OCCUPANCY: "OCCUPANCY",
                   SELFCHECK_STATUS: "SELFCHECK_STATUS", SELFCHECK_COUNT: "SELFCHECK_COUNT",
                   SPY_CTRL: "SPY_CTRL", SPY_STATUS: "SPY_STATUS", INJECT_CTRL: "INJECT_CTRL",

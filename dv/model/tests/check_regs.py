@@ -987,7 +987,6 @@ MONITOR_COUNTS = {
     "SPY_SLOTS": ("SPY_DATA", "q"),
     "SPY_LINKS": ("SPY_DATA", "n"),
     "SPY_WORDS": ("SPY_DATA", None),
-    "MAP_WORDS": ("HOT_MAP", None),
     "PATTERN_WORDS": ("PATTERN", None),
 }
 
@@ -1004,7 +1003,7 @@ def spec_sentence(facts, pattern):
 
 def monitoring_map(registers, facts, full_registers, full_facts, build):
     """address: (register, index, word, implemented bits or None, reset) of the readout and
-    monitoring registers of a build, and the addresses that the specification leaves open."""
+    monitoring registers of a build."""
     sizes = facts["sizes"]
     last_link = spec_sentence(
         facts, r"In the reduced build the link registers, ``INJECT_SELECT`` bits and "
@@ -1013,17 +1012,15 @@ def monitoring_map(registers, facts, full_registers, full_facts, build):
     if build == "reduced" and int(last_link.group(1)) != sizes["LINKS"] - 1:
         raise Unreadable(f"interface.rst: the reduced build's last link {last_link.group(1)} "
                          f"is not LINKS - 1")
-    spec_sentence(facts, r"``INJECT_SELECT\[1\]`` stays mapped and reads 0 there\.")
+    spec_sentence(facts, r"``INJECT_SELECT\[1\]`` stays mapped and\s+reads 0 there, and so do "
+                         r"the ``HOT_MAP`` words past the core towers\.")
     spec_sentence(facts, r"Planes that the build does not have read 0\.")
     compared = spec_sentence(facts, r"the region flag word of every plane p from (\d+) to "
                                     r"``PLANES`` is compared with that of plane 1\.")
-    towers = sizes["CORE"] ** 2
-    map_words = -(-towers // 32)
     if len(full_registers["HOT_MAP"].indices()) != -(-full_facts["sizes"]["CORE"] ** 2 // 32):
         raise Unreadable("interface.rst: the HOT_MAP words do not cover the core towers")
 
     table = {}
-    open_addresses = {}
     for register in registers.values():
         if register.table not in ("readout", "monitoring"):
             continue
@@ -1031,13 +1028,6 @@ def monitoring_map(registers, facts, full_registers, full_facts, build):
         if register.name == "EG_RATE":
             # planes that the build does not have stay mapped and read 0
             indices = full_registers["EG_RATE"].indices()
-        elif register.name == "HOT_MAP":
-            # the row gives eight words, one per 32 core towers of the full build, and the
-            # specification does not say whether the words past the towers of a smaller
-            # build are mapped
-            open_addresses = {register.address(*index): f"HOT_MAP[{index[0]}]"
-                              for index in indices[map_words:]}
-            indices = indices[:map_words]
         for word, index in enumerate(indices):
             if register.name == "SELFCHECK_STATUS":
                 first = int(compared.group(1))
@@ -1050,7 +1040,7 @@ def monitoring_map(registers, facts, full_registers, full_facts, build):
                 mask = None
             table[register.address(*index)] = (register, index, word, mask,
                                                register.reset_at(index))
-    return table, open_addresses
+    return table
 
 
 def compare_monitor(registers, facts, build):
@@ -1064,12 +1054,7 @@ def compare_monitor(registers, facts, build):
     full_registers, full_facts = read_spec("full") if build != "full" else (registers, facts)
     geo.use(build)
     try:
-        table, open_addresses = monitoring_map(registers, facts, full_registers, full_facts,
-                                               build)
-        if open_addresses:
-            labels = [open_addresses[address] for address in sorted(open_addresses)]
-            notes.append(f"the specification does not say whether the {build} build maps "
-                         f"{labels[0]} to {labels[-1]}, which are not compared")
+        table = monitoring_map(registers, facts, full_registers, full_facts, build)
         monitoring = {address: item for address, item in table.items()
                       if item[0].table == "monitoring"}
         unstated = sorted({item[0].name for item in monitoring.values() if item[3] is None})
@@ -1077,7 +1062,7 @@ def compare_monitor(registers, facts, build):
                      f"implemented bits are not compared")
 
         # monitor.py register table
-        for address in sorted((set(monitoring) ^ set(mon.REGISTERS)) - set(open_addresses)):
+        for address in sorted(set(monitoring) ^ set(mon.REGISTERS)):
             where = "specification" if address in monitoring else "model"
             errors.append(f"monitoring {address:#06x} ({mon.name(address)}): only in the {where}")
         for address, (register, index, word, mask, reset) in sorted(monitoring.items()):
@@ -1138,6 +1123,8 @@ def compare_monitor(registers, facts, build):
             else:
                 wanted = len(registers[owner].ranges[symbol])
             expect_model(errors, f"monitor.{name}", getattr(mon, name, None), wanted)
+        # the words that hold core towers, the others read 0
+        expect_model(errors, "monitor.MAP_WORDS", mon.MAP_WORDS, -(-facts["sizes"]["CORE"] ** 2 // 32))
         pattern = registers["PATTERN"].address
         expect_model(errors, "monitor.LINK_STRIDE", mon.LINK_STRIDE,
                      (pattern(1, 0) - pattern(0, 0)) // 4)
