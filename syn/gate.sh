@@ -6,7 +6,7 @@ case "${TERM:-dumb}" in
   dumb | "") export TERM=xterm ;;
 esac
 
-export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
+target=gate
 out=build/gate
 syn_out=build/syn
 build_timeout=3600
@@ -15,40 +15,13 @@ memory_limit_gb=${GATE_MEMORY_GB:-16}
 parallel=${GATE_PARALLEL:-1}
 seeds=(1 2)
 test_name=smoke
+source syn/netlist.sh
 
-fail() {
-  echo "gate: error: $*" >&2
-  exit 1
-}
-
-# tools and platform
 for tool in yosys verilator iverilog vvp python3 sha256sum timeout awk ps; do
   command -v "$tool" >/dev/null 2>&1 || fail "$tool not found"
 done
-nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
-[ -d "$nldm" ] || fail "asap7 liberty folder $nldm not found (FLOW_HOME=$FLOW_HOME)"
-
-# the netlist of make synth, made again when a file that synthesis read has changed
-current() {
-  [ -s "$syn_out/netlist.v" ] && [ -s "$syn_out/sources.sha256" ] &&
-    sha256sum --quiet --status -c "$syn_out/sources.sha256"
-}
-if current; then
-  echo "gate: using the netlist of the last make synth, its sources are unchanged"
-else
-  echo "gate: the netlist is missing or its sources changed, running make synth"
-  # a synthesis failure on timing still leaves a netlist that can be simulated
-  bash syn/synth.sh || echo "gate: make synth failed, see $syn_out/results.txt"
-  current || fail "make synth wrote no current netlist"
-fi
-std_libs=()
-for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
-  SIMPLE_RVT_SS_nldm_211120; do
-  lib=$syn_out/lib/asap7sc7p5t_$name.lib
-  [ -s "$lib" ] || fail "$lib not found, it is unpacked by make synth"
-  std_libs+=("$lib")
-done
-std_libs+=("$nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
+take_netlist
+read_std_libs
 
 rm -rf "$out"
 mkdir -p "$out"
@@ -75,13 +48,7 @@ limited() {
   wait "$pid"
 }
 
-# cell models from the Liberty functions
-read_libs=""
-for lib in "${std_libs[@]}"; do
-  read_libs+="read_liberty -ignore_miss_func $lib; "
-done
-yosys -q -l "$out/cells.log" -p "$read_libs write_verilog -noattr $out/cells.v" >/dev/null 2>&1 ||
-  fail "cell models not written, see $out/cells.log"
+write_cell_models
 
 # every state variable of a cell model takes a random start value in a build with GATE_RANDOM_START
 # One initial block per cell model holds all of its state, to keep the number of waiting threads low.

@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
-# usage: syn/pnr.sh [reduced | il_<unit>], or make pnr BLOCK=<name>
+# usage: make pnr [BLOCK=reduced | BLOCK=il_<unit>]
 set -euo pipefail
 export TMPDIR=/tmp
 case "${TERM:-dumb}" in
   dumb | "") export TERM=xterm ;;
 esac
 
-block=${1:-${BLOCK:-reduced}}
+block=${BLOCK:-reduced}
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 stage=${PNR_STAGE:-finish}
 resume=${PNR_RESUME:-0}

@@ -6,44 +6,18 @@ case "${TERM:-dumb}" in
   dumb | "") export TERM=xterm ;;
 esac
 
-export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
+target=power
 out=build/power
 syn_out=build/syn
 cases=(power_low power_full)
+source syn/netlist.sh
 
-fail() {
-  echo "power: error: $*" >&2
-  exit 1
-}
-
-# tools and platform
 for tool in yosys verilator iverilog vvp sta python3 sha256sum timeout; do
   command -v "$tool" >/dev/null 2>&1 || fail "$tool not found"
 done
-nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
-[ -d "$nldm" ] || fail "asap7 liberty folder $nldm not found (FLOW_HOME=$FLOW_HOME)"
+take_netlist
+read_std_libs
 
-# the netlist of make synth, made again when a file that synthesis read has changed
-current() {
-  [ -s "$syn_out/netlist.v" ] && [ -s "$syn_out/sources.sha256" ] &&
-    sha256sum --quiet --status -c "$syn_out/sources.sha256"
-}
-if current; then
-  echo "power: using the netlist of the last make synth, its sources are unchanged"
-else
-  echo "power: the netlist is missing or its sources changed, running make synth"
-  # a timing failure still leaves a netlist whose power can be measured
-  bash syn/synth.sh || echo "power: make synth failed, see $syn_out/results.txt"
-  current || fail "make synth wrote no current netlist"
-fi
-std_libs=()
-for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
-  SIMPLE_RVT_SS_nldm_211120; do
-  lib=$syn_out/lib/asap7sc7p5t_$name.lib
-  [ -s "$lib" ] || fail "$lib not found, it is unpacked by make synth"
-  std_libs+=("$lib")
-done
-std_libs+=("$nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
 # the Liberty file of every macro kind that the netlist instantiates
 macro_libs=()
 for macro in $(grep -oE '^ *fake(ram|regfile)[0-9a-z_]+ ' "$syn_out/netlist.v" | sort -u); do
@@ -55,13 +29,7 @@ rm -rf "$out"
 mkdir -p "$out"
 start=$(date +%s)
 
-# cell models from the Liberty functions
-read_libs=""
-for lib in "${std_libs[@]}"; do
-  read_libs+="read_liberty -ignore_miss_func $lib; "
-done
-yosys -q -l "$out/cells.log" -p "$read_libs write_verilog -noattr $out/cells.v" >/dev/null 2>&1 ||
-  fail "cell models not written, see $out/cells.log"
+write_cell_models
 
 # RTL run of each case, which records the ports every cycle
 echo "power: building the RTL testbench with the port recorder"
