@@ -133,7 +133,7 @@ the command line or the environment:
        ``make coverage``, ``make ci``
    * - ``TEST_OUT``
      - ``build/test``
-     - ``make test``, ``make readout-full`` (default
+     - ``make test``, ``make test-<unit>``, ``make readout-full`` (default
        ``build/readout_full``), ``make mutants-ci``
    * - ``BLOCK``
      - ``il_l1calo`` for ``make synth``, ``reduced`` for ``make pnr``
@@ -248,8 +248,9 @@ Each testbench is built by
 
 with ``-O1`` for the top-level testbenches, whose tests run for minutes, and
 ``-O0`` and ``--output-groups 0`` for the unit testbenches, which run for
-seconds. At ``-O0`` a unit build, which every mutant of the unit repeats, takes
-about a third less processor time. With ``--output-groups 0`` each C++ file
+seconds. A unit build is repeated by every mutant of the unit, so it is kept
+at ``-O0``, where the compiler spends less time than at the default. With
+``--output-groups 0`` each C++ file
 has its own object file, so a mutant build finds every file that it does not
 change in the compiler cache (``build/ccache``). A testbench is run from its
 own folder with ``+verilator+rand+reset+2`` and
@@ -511,9 +512,10 @@ proof job and 1.5 GB for each simulation job.
      - 8
      - 6
 
-The table assumes enough memory. At 24 GB the cap of the formal phase
-(``MemTotal`` / 4) allows six proof jobs. A simulation build compiles with at
-most four processes of its own.
+The table assumes enough memory. On a machine whose ``MemTotal`` is 23 GiB,
+rounded down, the proofs start with four jobs and the cap of the formal phase
+(``MemTotal`` / 4) allows five once the simulations have ended. A simulation
+build compiles with at most four processes of its own.
 ``CI_FORMAL_JOBS`` and ``CI_TEST_JOBS`` set the counts directly. The proofs run
 at their CI depth (``FORMAL_DEPTH=ci``). The tests run on the coverage build
 in ``build/test``, and the mutants are built with the same options, so that

@@ -144,8 +144,8 @@ valid.
      - last beat of the crossing
 
 Synthesis puts each entry, 25 flip-flops for e/γ and 27 for jets, behind a
-clock gate of its own. The figures of ``make synth BLOCK=il_obj_sort`` are in
-the synthesis notes.
+clock gate of its own. The figures of il_obj_sort in ``make synth`` of the
+full build are in ``README.md`` (Measured results).
 
 Reset
 -----

@@ -292,9 +292,9 @@ its four flip-flops stay without a gate. Groups of fewer than eight
 flip-flops with no partner on their enable keep the enable multiplexer: the
 sequencer states, the row and crossing counters of ``il_ro_buf_copy`` and
 ``il_ro_buf_load``, ``available``, ``release_size_q`` and the single-bit flags.
-``make synth BLOCK=il_ro_buf`` put 33,915 of the 33,979 flip-flops behind one
-of 465 clock gates, on the sources before ``high_mark_q``, ``low_mark_q`` and
-their load flag were added. It has not been run since.
+The figures of il_ro_buf in ``make synth`` are in ``README.md`` (Measured
+results) for the full build and in ``syn/README.rst`` (Measured figures) at
+the layout size.
 
 Checks
 ------
