@@ -211,6 +211,11 @@ Discovery
      - ``dv/unit/<name>/tb_reduced.f``, the same testbench at another size
      - ``tb_<name>``
      -
+   * - ``unit/ro_buf_layout``
+     - ``dv/unit/ro_buf/tb_layout.f``, the same testbench at the size of
+       ``make pnr BLOCK=il_ro_buf``
+     - ``tb_ro_buf``
+     -
    * - ``top/<test>``
      - one line of ``dv/tb/tests.list``, built from ``dv/tb/tb.f``
      - ``tb_l1calo``
@@ -305,7 +310,7 @@ Results
      - Content
    * - ``build/test/bin/<testbench>/``
      - Verilator output and ``build.log`` (``tb_<unit>``, ``tb_<unit>_reduced``,
-       ``tb_l1calo`` or ``tb_l1calo_reduced``)
+       ``tb_ro_buf_layout``, ``tb_l1calo`` or ``tb_l1calo_reduced``)
    * - ``build/test/<id>/``
      - ``run.log``, ``command``, and ``gen.log`` and ``cases/`` when the
        test has a generator
@@ -450,7 +455,8 @@ above 4,096 bits and are placed and routed as SRAM macros, with their halo and
 power grid. At the reduced geometry (``HALO=2``) a pipeline bank would hold 256
 rows of 16 bits, exactly 4,096, and stay in flip-flops. A halo of one tower
 gives 16 core towers and 64-bit rows, and the full pipeline depth and
-derandomizer then give 11 macros in ``make synth``. ``PNR_PARAMS`` replaces
+derandomizer then give 11 macros in ``make synth``. The unit testbench runs at
+this size as ``unit/ro_buf_layout``. ``PNR_PARAMS`` replaces
 the size of a unit (``PNR_PARAMS="ROWS=12 COLS=12 HALO=4"``, for example), and
 an empty value lays the unit out at its default parameters. ``PNR_STAGE`` stops
 a run after the floorplan, placement, clock tree or global routing, without

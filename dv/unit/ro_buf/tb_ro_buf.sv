@@ -121,6 +121,9 @@ module tb_ro_buf
   bit zero_blocks = 1'b0;
   logic [15:0] zero_patterns[4] = '{16'h0F5A, 16'hF0A5, 16'hFFFF, 16'h8421};
 
+  // pipeline code words, 16 towers or a whole shorter row
+  localparam int CODE_WORD_TOWERS = TOWERS / PIPE_ROWS < 16 ? TOWERS / PIPE_ROWS : 16;
+
   function automatic void make_crossing(input int k);
     int ring = k % RING;
     for (int col = 0; col < int'(COLS); col++) begin

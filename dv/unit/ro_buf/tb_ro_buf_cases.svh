@@ -525,6 +525,9 @@ endtask
 // so a record of a later crossing shows it unless the word reads as zero.
 task automatic case_zero_words();
   int first_zero_slot;
+  int first_window;
+  int last_window;
+  bit word_zero[TOWERS/CODE_WORD_TOWERS];
   begin_case("zero words over full rows");
   ready_mode = READY_ALWAYS;
   bad_link_percent = 0;
@@ -534,12 +537,26 @@ task automatic case_zero_words();
   zero_blocks = 1'b1;
   first_zero_slot = next_slot;
   wait_slot(first_zero_slot + NEAR_LATENCY);
+  first_window = next_slot - NEAR_LATENCY;
   accepts(16, 3);
+  last_window = slot_now - NEAR_LATENCY + WIDE_WINDOW - 1;
   wait_idle();
   zero_blocks = 1'b0;
   fill_mode = 1'b0;
   check(slot_carried[first_zero_slot] && slot_carried[first_zero_slot-int'(PIPE_DEPTH)],
         "no full crossing under the first zero-block crossing");
+
+  // every code word position is zero in some window crossing
+  for (int x = first_window; x <= last_window; x++) begin
+    foreach (word_zero[word]) begin
+      bit zero = 1'b1;
+      for (int i = 0; i < CODE_WORD_TOWERS; i++) if (slot_core[x][CODE_WORD_TOWERS*word+i] != 0) zero = 1'b0;
+      if (zero) word_zero[word] = 1'b1;
+    end
+  end
+  foreach (word_zero[word]) begin
+    check(word_zero[word], $sformatf("code word %0d is never zero in a window", word));
+  end
   read_all();
   end_case();
 endtask
