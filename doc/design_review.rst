@@ -351,8 +351,9 @@ word widths of every build held.
      - low
      - A word is 16 towers or the whole row when the row is shorter.
      - ``make lint`` and ``make elab`` of both builds, ``unit/ro_buf`` and
-       ``unit/ro_buf_reduced``. ``make synth BLOCK=il_ro_buf`` builds it at
-       its layout size, where no test runs it.
+       ``unit/ro_buf_reduced``, and ``unit/ro_buf_layout`` at the layout
+       size of ``make pnr BLOCK=il_ro_buf``, where each row is one word of
+       four towers.
 
 Meets in the specification
 --------------------------
