@@ -166,8 +166,11 @@ untested or weak, with its reason. Failing tests are listed in
   of them has been repeated on the present RTL.
 - CI on two cores was last measured on commit e61fc63 (4,820 s), before the
   tests and proofs added since.
-- The CI disk peak is measured with 1 proof and 2 simulation jobs only, and the
-  share of /tmp taken by CI could not be told apart from other work.
+- The CI disk peak was measured once, on commit 83fa841 with 1 proof job and
+  2 simulation jobs, and gave 1.25 GiB in the repository (`make ci`). The
+  suite has grown since from 55 to 112 top-level tests, runs with more jobs
+  have not been measured, and the share of /tmp taken by CI could not be told
+  apart from other work.
 - Not every unit has a passing layout on the present sources (see Layout).
   il_ctl, il_out_fmt, il_jet_find, il_lnk_rx, il_obj_sort and il_ro_buf pass
   on their present RTL. The il_esum pass was taken before its lane
@@ -186,76 +189,118 @@ untested or weak, with its reason. Failing tests are listed in
   of the whole chip checks. Hold is repaired with 50 ps to spare on top of
   them, which took 12,000 hold buffers, 36% more area, on the 2,655
   configuration outputs of il_ctl.
-- Power meets its limit with little margin, 39.2% against 40% (netlist of commit
-  9653ce7). The macro leakage of 5.41 mW, 30% of the 5% figure, comes from
-  placeholder Liberty files. The later il_lnk_rx resets have not been through
-  `make power`.
+- Power meets its limit with little margin. `make power` on the netlist of
+  commit 9653ce7 gives 39.2% against the 40% limit (17.762 mW over
+  45.325 mW). The 42 SRAM macros add 5.41 mW of leakage to both tests, 30% of
+  the figure at 5% occupancy, and that leakage comes from the placeholder
+  Liberty files, which give every macro kind the same 128.9 µW. The later
+  il_lnk_rx resets have not been through `make power`.
 - The RAM macro mapping has no check of its own. It is simulated only as part
   of the whole netlist, in the `smoke` replays of `make gate` and the two tests
   of `make power`, so only their macro accesses are compared with the RTL.
-- The RAM macros have placeholder timing at the typical corner only, and
-  `fakeram7_2048x39` has that of the small side macro. The platform states no
-  same-row read during a write or `wmask_in` polarity for the register file, so
-  the mapping assumes the old word and that a set mask bit writes its bit.
-- Some registers have no clock gate, because they change in most cycles or share
-  their enable with fewer than eight flip-flops. These are eight flip-flops a
-  link in il_lnk_rx, 64 in il_ro_buf, 27 in il_ctl, 33 in il_out_fmt and small
-  groups in il_mon (`make synth BLOCK=il_<unit>`).
+- The Liberty files of the RAM macros are placeholders at the typical corner
+  only, which are used at both layout corners. `fakeram7_2048x39` has the
+  timing and leakage of the small side macro `fakeram7_256x34`. The platform
+  states neither the read of a register file row written in the same cycle nor
+  the polarity of `wmask_in`, so the mapping assumes the old word and that a
+  set mask bit writes its bit.
+- Some flip-flops have no clock gate, because they change in most cycles or
+  share their enable with fewer than eight flip-flops, the smallest group that
+  synthesis gates. `make synth` on commit d1e59bb leaves 708 of the 124,723
+  flip-flops ungated, of which 407 are in il_lnk_rx, 83 in il_ro_buf, 65 in
+  il_obj_sort, 51 in il_mon, 33 in il_out_fmt, 28 in il_ctl and 41 in the other
+  four units.
 - The input word of a link masked in only one bank still loads at phase 8,
-  because the epoch of the next slot is not known there. Skipping the word of a
-  masked receiver relies on il_ctl never writing the bank of the running epoch,
-  which `skipped_word_unused` checks in simulation only, because no proof reads
-  the unit checkers.
-- Gap-free sending inside a readout event rests on the 12-beat queue margin of
-  il_ro_buf_zs, not on construction. The specification does not require it.
+  because the bank of the next slot is not known there. Skipping the word of a
+  masked receiver relies on il_ctl never writing the bank of the running
+  epoch. The unit checker assertion `skipped_word_unused` checks the skip in
+  simulation only, because no proof reads the unit checkers. On the il_ctl
+  side, `bank_quiet_in_flight` of `ctl_commit` is proved for four fixed bits of
+  the settings and to 36 cycles for a bit chosen by the solver (`make
+  formal`).
+- Gap-free sending inside a readout event rests on the 12-beat start margin of
+  the output queue of il_ro_buf_zs, not on construction. The specification
+  does not require it.
 - `make gate` replays `smoke` only, and the clock-gate latches get no random
-  start value, because they are open when the values are drawn.
-- Some flip-flops never change, so synthesis keeps them as constants only
-  where it can tell. In the reduced build these are `payload_crc[49]`, `[60]`
-  and `[61]` of il_out_fmt and `load_local_rank[0]` and `[3]` of il_ro_buf.
-  Bits 15 to 21 of the il_esum ΣET accumulator in the reduced build, and bit
-  21 at full size, can never be set, because the accumulator has the 22 bits
-  that the specification (Energy sums) gives ΣET, where 256 towers need 21.
-- Two mutants are waived, the most allowed. M09 only reads a buffer index that
-  the receiver never selects. M03 reads past the e/γ list, which synthesis
-  leaves undefined, so eqy fails, and `unit/out_fmt` kills it only where the
-  value Verilator draws for that read has its valid bit set (seeds 1 and 4, not
-  2, 3, 5 and 6).
+  start value, because they are open and follow their enables when the values
+  are drawn. `dv/gate/unit.sh`, which replays il_eg_find and il_jet_find from
+  X, is run by hand, compares no values and has no result on the present
+  sources.
+- Some flip-flops hold one value in every crossing, and synthesis turns them
+  into constants only where it can tell. In the reduced build it keeps
+  `payload_crc[49]`, `[60]` and `[61]` of il_out_fmt, which are the same in
+  all 19,962 frames of the reduced tests, and `load_local_rank[0]` and `[3]`
+  of il_ro_buf (`make synth BLOCK=reduced`). Bits 15 to 21 of the il_esum ΣET
+  accumulator in the reduced build, and bit 21 at full size, can never be set,
+  because the accumulator has the 22 bits that the specification (Energy sums)
+  gives ΣET, where 256 towers need 21.
+- Two mutants are waived, the most allowed. M09 only reads buffer 3 of a link,
+  which the receiver never selects, and its eqy proof fails only there. M03
+  reads one past the e/γ list, which synthesis leaves undefined, so eqy fails.
+  `unit/out_fmt` kills M03 only where the value that Verilator draws for that
+  read has its valid bit set, which is so at seeds 1 and 4 and not at seeds 2,
+  3, 5 and 6 (`make test TESTS=unit/out_fmt SEED=<seed>` on a copy with M03
+  applied).
 - The unknown-bit checks and X assertions cannot fire, because Verilator is a
   two-state simulator. See Limits of the tests.
-- CI runs eight bounded proof tasks below their full depth to fit its budget.
-  `make formal` runs them at full depth. See Limits of the tests.
-- `ro_order` proves events with records only to 74 cycles in a narrower
-  environment than the specification, because deeper runs are out of reach. See
+- CI runs nine bounded proof tasks below their full depth to fit its budget.
+  These are `ctl_commit` `bmc`, `lnk_rx_align` `link0`, `link4`, `link8` and
+  `wide4`, and `ro_order` `bmc`, `small`, `records` and `contents`. At the CI
+  depth of 54 cycles no proof checks a record beat. `make formal` runs every
+  task at its full depth. See Limits of the tests.
+- `ro_order` proves events with records only to 74 cycles, up to the first
+  complete event at cycle 73, and only in a narrower environment than the
+  specification (L = 4, windows of one slot, slots of nine cycles, ready
+  changing only at slot starts, no register access). A deeper run is out of
+  reach, and an induction needs helper invariants on the queues that are not
+  written. Windows of two and three slots, later events and the full build
+  are checked in simulation only, and no cover reaches a lost record. See
   Limits of the tests.
-- The other proofs are mostly bounded and leave the CRC out of alignment, the
-  il_mon helpers follow the unit's state encoding, and `SPY_DATA`, the pattern
-  rows, the injection selection, the rates and `OCCUPANCY` have no proof. See
+- Several other proofs are bounded. These are the alignment proof (30 to 45
+  cycles), the latency proof (130 cycles), the commit proof of a bit chosen by
+  the solver (36 cycles) and the readout counter causes (16 cycles). The
+  alignment proof leaves the CRC and the links selected for injection out. The
+  induction helpers of `mon` `counters`, `hot` and `unit` and of `counters`
+  `ctl` compare with the unit's own registers, so they follow its state
+  encoding. `SPY_DATA`, the pattern rows, the injection selection, the rates
+  and `OCCUPANCY` have no proof, and the proofs replace the clock gates of the
+  RAM wrappers and of the il_mon banks with an ungated stand-in. See Limits of
+  the tests.
+- Counter saturation is reached in simulation only for `LINK_CRC_COUNT[0]` in
+  `unit/mon` and `COMMIT_COUNT` in `unit/ctl`, each forced close to its
+  maximum. The other counters stop at their maximum only in the proofs, on the
+  reduced build. The readout counter causes are proved only to 16 cycles,
+  which is short of an event with records. See Limits of the tests.
+- `throttle`, `RO_OCCUPANCY` and `RO_THROTTLE_COUNT` are checked only where
+  the model pins them down, because they depend on the stream timing. In the
+  acceptance runs of `make readout-full`, whose accepts are spaced as the
+  requirements give, `throttle` never rises (0 of 100,007 slots).
+  `readout_throttle_edge` and `readout_reset_held` take it across both marks
+  with a held stream. `readout_throttle` and `readout_midrun` fail if the
+  stream has not drained within the idle time that their generator leaves,
+  which the specification does not require. See Limits of the tests.
+- Accepts less than three slots apart, and with them lost records, are made
+  only in the five `readout_lost` tests and `readout_copy_start`, in the full
+  build, at L 480 with `always` ready. The copy start at t(s) + 3 is told from
+  t(s) + 4 only by `readout_copy_start`, after a restart drain, because
+  t(s) + 3 is a pipeline write cycle while every slot carries a crossing. See
   Limits of the tests.
-- Counter saturation is reached in simulation only for `LINK_CRC_COUNT[0]`, and
-  the readout counter causes are proved only to 16 cycles, short of an event
-  with records. See Limits of the tests.
-- `throttle`, `RO_OCCUPANCY` and `RO_THROTTLE_COUNT` are checked only where the
-  model pins them down, and `throttle` never rises in the acceptance runs,
-  whose accepts are spaced as the requirements give. `readout_throttle_edge`
-  and `readout_reset_held` take it across both marks with a held stream. See
-  Limits of the tests.
-- Accepts less than three slots apart are made only in the `readout_lost` tests
-  and `readout_copy_start`, in the full build, and the copy start at t(s) + 3
-  is told from t(s) + 4 only by `readout_copy_start`, after a restart drain,
-  because t(s) + 3 is a pipeline write cycle while every slot carries a
-  crossing. See Limits of the tests.
-- A wrong winner in the cycle where a register access meets a change by the chip
-  cannot be seen for some registers, because the read is compared only on bits
-  that both orders agree on. See Limits of the tests.
+- A wrong winner in the cycle where a register access meets a change by the
+  chip cannot be seen for an `IRQ_STATUS` bit meeting its own cause, for the
+  monitoring causes of `IRQ_STATUS`, or for `INJECT_CTRL` and `INJECT_SELECT`
+  at t(N), because the read is compared only on the bits that both orders
+  agree on. See Limits of the tests.
 - Some meets that the specification settles are made only in part. Keyed
   accesses place a monitoring or readout write in the meet cycle whatever its
-  wait states, but only the counts the design took (two for readout, at most
-  two for monitoring) were checked. Watermark writes are made at the top level
-  only to lower the marks, the monitoring causes of `IRQ_STATUS` and an
-  `INJECT_CTRL` or `INJECT_SELECT` write at t(N) are not keyed, and a
-  `COMMIT_REQUEST` write in the copy cycle of a commit started while the slot
-  waits cannot be made at the ports. See Limits of the tests.
+  wait states, but only the counts the design took were checked, which are
+  two for readout and at most two for monitoring in every test of `make test`.
+  Watermark writes are made at the top level only to lower the marks. The
+  monitoring causes of `IRQ_STATUS`, an `INJECT_CTRL` or `INJECT_SELECT` write
+  at t(N), and a `SPY_CTRL` arming write meeting an immediate trigger or a
+  link-error release are not keyed. A `COMMIT_REQUEST` write in the copy cycle
+  of a commit started while the slot waits, and a write at the last recorded
+  word of a spy capture, cannot be placed from the ports. Accesses held
+  through a reset are made only while the slot waits. See Limits of the tests.
 - `readout_reset_access` reads only `RO_WATERMARK` in the first cycle after
   reset, because the model pins no other read there. See Limits of the tests.
 - The soak tests assume that a stream with random ready keeps every event, and
@@ -263,4 +308,6 @@ untested or weak, with its reason. Failing tests are listed in
   setting makes the planes differ at the ports. See Limits of the tests.
 - The stale readout tests read the first pipeline depth after a reset against
   whatever the macros hold, and rely on a sink timing that the specification
-  does not require. See Limits of the tests.
+  does not require. In the reduced build the accept in the first cycle after a
+  reset is in error whatever the reset does, so only the full build tests that
+  the window check sees the reset. See Limits of the tests.
