@@ -223,9 +223,7 @@ untested or weak, with its reason. Failing tests are listed in
   does not require it.
 - `make gate` replays `smoke` only, and the clock-gate latches get no random
   start value, because they are open and follow their enables when the values
-  are drawn. `dv/gate/unit.sh`, which replays il_eg_find and il_jet_find from
-  X, is run by hand, compares no values and has no result on the present
-  sources.
+  are drawn.
 - Some flip-flops hold one value in every crossing, and synthesis turns them
   into constants only where it can tell. In the reduced build it keeps
   `payload_crc[49]`, `[60]` and `[61]` of il_out_fmt, which are the same in
