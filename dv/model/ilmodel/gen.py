@@ -11,6 +11,7 @@ from . import regs
 from . import traffic
 from .case import ALL_LINKS, Case
 from .chip import Model
+from .gen_align import ALIGN_TESTS
 from .gen_cycle import CYCLE_TESTS
 from .gen_meet_ctl import META_TESTS
 from .gen_meet_waits import WAITS_TESTS
@@ -992,6 +993,7 @@ TESTS.update(CYCLE_TESTS)
 TESTS.update(META_TESTS)
 TESTS.update(WAITS_TESTS)
 TESTS.update(RESTART_TESTS)
+TESTS.update(ALIGN_TESTS)
 
 
 def main(argv=None):
