@@ -19,6 +19,7 @@ from .gen_power import power_tests
 from .gen_monitor import MONITOR_TESTS
 from .gen_readout import READOUT_TESTS
 from .gen_restart import RESTART_TESTS
+from .gen_retune import RETUNE_TESTS
 from .gen_soak import SOAK_TESTS
 from .gen_sparse import SPARSE_TESTS
 from .gen_trigger import TRIGGER_TESTS
@@ -994,6 +995,7 @@ TESTS.update(META_TESTS)
 TESTS.update(WAITS_TESTS)
 TESTS.update(RESTART_TESTS)
 TESTS.update(ALIGN_TESTS)
+TESTS.update(RETUNE_TESTS)
 
 
 def main(argv=None):
