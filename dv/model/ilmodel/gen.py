@@ -13,6 +13,7 @@ from .case import ALL_LINKS, Case
 from .chip import Model
 from .gen_align import ALIGN_TESTS
 from .gen_cycle import CYCLE_TESTS
+from .gen_hot import HOT_TESTS
 from .gen_meet_ctl import META_TESTS
 from .gen_meet_waits import WAITS_TESTS
 from .gen_power import power_tests
@@ -996,6 +997,7 @@ TESTS.update(WAITS_TESTS)
 TESTS.update(RESTART_TESTS)
 TESTS.update(ALIGN_TESTS)
 TESTS.update(RETUNE_TESTS)
+TESTS.update(HOT_TESTS)
 
 
 def main(argv=None):
