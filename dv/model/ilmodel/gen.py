@@ -11,13 +11,16 @@ from . import regs
 from . import traffic
 from .case import ALL_LINKS, Case
 from .chip import Model
+from .gen_align import ALIGN_TESTS
 from .gen_cycle import CYCLE_TESTS
+from .gen_hot import HOT_TESTS
 from .gen_meet_ctl import META_TESTS
 from .gen_meet_waits import WAITS_TESTS
 from .gen_power import power_tests
 from .gen_monitor import MONITOR_TESTS
 from .gen_readout import READOUT_TESTS
 from .gen_restart import RESTART_TESTS
+from .gen_retune import RETUNE_TESTS
 from .gen_soak import SOAK_TESTS
 from .gen_sparse import SPARSE_TESTS
 from .gen_trigger import TRIGGER_TESTS
@@ -992,6 +995,9 @@ TESTS.update(CYCLE_TESTS)
 TESTS.update(META_TESTS)
 TESTS.update(WAITS_TESTS)
 TESTS.update(RESTART_TESTS)
+TESTS.update(ALIGN_TESTS)
+TESTS.update(RETUNE_TESTS)
+TESTS.update(HOT_TESTS)
 
 
 def main(argv=None):
