@@ -375,7 +375,9 @@ in one of its payload cycles. A header with ``link_sof`` high at any other phase
 window contains that cycle, and when it falls between frames it breaks the
 frame of the next crossing. A broken frame takes the link down: that crossing
 and every later crossing report the link down until it aligns again. A
-crossing-zero does not change the skew of a link that is aligned.
+crossing-zero does not change the skew of a link that is aligned, and a link
+that is aligned when the slot of a crossing-zero begins does not align in that
+slot, even when a frame breaks in it.
 
 The status of link L for crossing N is decided by its own frame, in this order
 of precedence:
