@@ -45,7 +45,8 @@ Targets
      - Output
    * - ``make lint``
      - ``scripts/check.sh lint``: ``verilator --lint-only -Wall`` and ``slang`` on
-       the full and the reduced build, checkers included
+       the full and the reduced build, checkers included, then
+       ``scripts/check_doc_lists.py``
      - ``build/lint``
    * - ``make elab``
      - ``scripts/check.sh elab``: a slang driver check, then Yosys ``read_slang``,
@@ -167,6 +168,14 @@ carries its reason, either on the line before it in the waiver file or next to a
    * - ``UNUSEDSIGNAL``
      - ``resync`` in ``rtl/if/il_slot_if.sv``
      - no unit reads the resync strobe
+
+``scripts/check_doc_lists.py`` then compares the lists of the repository with
+``doc/verification.rst``. Every test of ``dv/tb/tests.list`` and
+``dv/tb/tests_reduced.list``, every unit testbench of ``dv/unit`` and its
+variants, the model checks, every task of ``dv/formal/*.sby``, every row of
+``dv/mutants/table.tsv`` and every cover point of ``dv/coverage`` must be named
+in a table row of its section there, and a row that names something that no
+longer exists fails as well. It needs no tool beyond Python.
 
 Elaboration
 -----------

@@ -1271,56 +1271,77 @@ from the specification, and binds the unit's checker modules.
 Model checks
 ~~~~~~~~~~~~
 
-The model's own checks are the ``check_*`` functions of ``dv/model/tests``,
-run together by ``python3 -m ilmodel.selftest`` (with ``PYTHONPATH=dv/model``).
-``make test`` runs ``check_regs.py`` as the test ``model/regs`` and the whole
-self-test as ``model/selftest``. The self-test joined ``make test`` after commit
-87617ef. It was run on commit d1e59bb, whose model and checks are those of
-87617ef, and all 57 functions passed in 26 s.
+The model has its own checks, the ``check_*`` functions of the files in
+``dv/model/tests``. ``make test`` runs them as two tests without a simulation.
 
 .. list-table::
    :header-rows: 1
    :widths: 18 52 30
 
+   * - Test
+     - Runs
+     - Result
+   * - ``model/regs``
+     - ``check_regs.py`` as a script (see `Register map`_)
+     - passed
+   * - ``model/selftest``
+     - ``python3 -m ilmodel.selftest`` with ``PYTHONPATH=dv/model``, every
+       ``check_*`` function of every file below
+     - passed
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 66 16
+
    * - File
      - Checks
-     - Result
+     - Functions
    * - ``check_regs.py``
      - the register tables of the specification against
-       ``include/il_l1calo_regs.h`` and ``regs.py`` (see `Register map`_)
-     - pass, 1.1 s as ``model/regs`` in ``make ci`` on 87617ef, 3 of 3
-       functions passed in the self-test on d1e59bb
+       ``include/il_l1calo_regs.h`` and ``regs.py``, full and reduced build
+     - 3
    * - ``check_chip.py``
      - alignment window and status order, masked links, commit deferral,
-       restart drain and stop, commands in the stop cycle, reset of frames in
-       flight, stimulus rules, text round trip, determinism
-     - 12 of 12 passed on d1e59bb, in ``model/selftest``
+       restart drain and stop, commands in the stop cycle, a deferred commit
+       at the stop, reset of frames in flight, stimulus rules, text round
+       trip, determinism
+     - 12
    * - ``check_classes.py``
      - the class coder against a hand-worked menu, the reset menu, inclusive
        band edges
-     - 3 of 3 passed on d1e59bb, in ``model/selftest``
+     - 3
    * - ``check_crc.py``
-     - the CRC-16/CCITT-FALSE check value, byte order, agreement of the two
+     - the CRC-16/CCITT-FALSE check value, word order, agreement of the two
        implementations, an empty payload
-     - 4 of 4 passed on d1e59bb, in ``model/selftest``
+     - 4
+   * - ``check_meet.py``
+     - a commit request completing 0 to 3 cycles before the crossing-zero
+       that starts the slot, with and without a resync in its sample, a
+       request written again in the copy cycle of a resync commit and one
+       cycle later, an access held through a reset and its text form
+     - 5
    * - ``check_physics.py``
-     - isolated towers, pairs across region rows, spoiled rings, disabled
-       planes and self-check, halo assignment, jets, sum rounding, output words
-     - 8 of 8 passed on d1e59bb, in ``model/selftest``
+     - isolated towers, pairs across region rows, spoiled rings and quiet
+       levels, disabled planes and self-check, halo assignment, jets, sum
+       rounding, output words
+     - 8
    * - ``check_readout.py``
-     - record layout, window edges, windows before a restart, drops while held,
-       accepts too close, library frames, throttle, lost records, the copy
-       sequence, a free stream at reset, the reduced layout, reads in a block
-     - 16 of 16 passed on d1e59bb, in ``model/selftest``
+     - record layout, window edges, windows before a restart, drops while
+       held and after a release, accepts too close, library frames, throttle
+       while held, lost records, the copy sequence and its restart at a
+       reset, a free stream at reset, the reduced layout, the
+       ``RO_WATERMARK`` reset of each build, reads in a block, a counter clear
+       meeting an accept
+     - 17
    * - ``check_towers.py``
      - energy decode, layer ET, saturation, link and geometry overrides,
-       payload packing
-     - 7 of 7 passed on d1e59bb, in ``model/selftest``
+       payload packing, masks from NumPy values
+     - 7
    * - ``check_trigger.py``
      - no two templates of one plane assign into one region, assigned towers
        two apart, the decoy combinations and priority patterns of
        `Cluster ET priority`_
-     - 4 of 4 passed on d1e59bb, in ``model/selftest``
+     - 4
 
 Cluster ET priority
 -------------------
@@ -1923,7 +1944,10 @@ result or a missing log fails it. The cover task of ``ro_order`` runs on
 ``smtbmc boolector``, because ``smtbmc yices`` did not reach its cover
 statements within the CI time limit.
 
-.. list-table:: Assertions of the checkers
+Checker assertions
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
    :header-rows: 1
    :widths: 25 75
 

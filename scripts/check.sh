@@ -80,4 +80,5 @@ EOF_YOSYS
 for build in full formal; do
   "$step" "$build"
 done
+[ "$step" = elab ] || python3 scripts/check_doc_lists.py || failed=1
 exit $failed
