@@ -468,23 +468,14 @@ Verilator adds its own summary lines, which start with ``-``.
 Tests
 -----
 
-The run times below were taken from ``make ci`` on commit 87617ef, run by
-``.ci/run`` on a fresh clone with two cores (``taskset -c 0,1``), seed 1, one
-proof job and two simulation jobs. The test phase ran every test once on the
-coverage build with assertions on (``build/test/results.tsv``), and the run
-time is the wall time of the simulation alone. Tests added after that commit
-were timed with ``make test``.
+Every result in this document is that of the ``make ci`` run of commit 660ca4e
+by ``.ci/run`` on a fresh clone with seed 1, unless its section names another
+run.
 
-The results are those of ``make ci`` on commit 660ca4e, run by ``.ci/run`` on a
-fresh clone with eight cores and an empty ``HOME`` (394 s): all 130 tests
-passed, with no listed failure, the 27 proofs passed at their CI depths, and
-the 30 mutant rows gave the results in `Mutants`_. That commit holds the
-``il_ctl`` change that keeps ``BCID`` and ``SLOT_INDEX`` from the stop of a
-restart to the next start, the il_esum lane registers, the ``il_ro_buf``
-register access in two cycles with written marks applied a cycle later and
-registered interrupt causes, and the ``il_mon`` access in two cycles with a
-registered spy done cause. Every proof task also passed at its full depth with
-``make formal`` (see `Proof results`_).
+In that run every test ran once on the coverage build with assertions on, and
+``build/test/results.tsv`` gives the run time of each. A test that fails stays
+in its list, is entered in ``dv/known_failures.txt`` with its reason, and its
+result reads "failed, listed in ``dv/known_failures.txt``".
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -504,64 +495,69 @@ Top-level tests
      - about twenty crossings of traffic on aligned links after reset and a
        crossing-zero
      - every frame exact, latency 54
-     - pass, 2.5 s
+     - passed
    * - ``physics``
-     - 2,000 crossings with showers at every core position and on the
-       core and halo edge, hadronic overlaps, jets and noise, links at skews 0
-       to 8
+     - 2,001 crossings with showers at every core position and on the
+       core and halo edge, hadronic overlaps, jets, saturated towers and
+       noise, links at skews 0 to 8
      - every frame exact, output crossing number equal to the input plus six
-     - pass, 66.4 s
+     - passed
    * - ``reconfig``
      - shadow commits at resyncs under traffic for every committed group,
        deferred commits and refused writes
      - every frame exact, so no crossing mixes two configurations
-     - pass, 15.6 s
+     - passed
    * - ``link_faults``
      - CRC errors, crossing-number mismatches, skews up to eight words,
-       broken frames, a link that drops and returns
+       broken frames, frames one word early and nine words late, stray words,
+       a link that drops and returns, masked links and a link mask commit
      - every frame exact with the link bad flags and region codes, the link
        realigned at the next crossing-zero
-     - pass, 10.8 s
+     - passed
    * - ``corners``
-     - plateaus of equal super-tower sums, isolation rings in the halo,
-       saturated towers, sum overflow, a CRC error on a halo link beside a core
-       shower, a resync with accepts pending
+     - plateaus of equal super-tower sums, jets at the core edge, isolation
+       rings in the halo, saturated towers, sum overflow and sums at the
+       signed limits, CRC errors on halo links beside core showers,
+       geometry-masked halo groups, sixteen equal e/γ candidates and twelve
+       equal jets, towers at and below the sum threshold
      - every frame exact
-     - pass, 4.1 s
+     - passed
    * - ``wrap``
      - more than 4,096 crossings from one crossing-zero, then short orbits
      - every frame exact and every crossing number correct across the wrap
-     - pass, 76.1 s
+     - passed
    * - ``reset_mid``
      - a reset in mid-traffic, an APB access in the first cycle after reset
        and a new start
      - frames before the reset and after the new crossing-zero exact, reset
        values, the first access answered
-     - pass, 3.6 s
+     - passed
    * - ``regs``
      - reset values, access codes, byte strobes, unmapped addresses, counters
        and the commit rules
      - every access as the model gives it, every frame exact
-     - pass, 3.6 s
+     - passed
    * - ``restart``
-     - ``CTRL.RESTART`` with its six drain slots, the waiting state and the
-       start at the next crossing-zero
+     - ``CTRL.RESTART`` with its six drain slots, a commit made by a resync
+       in the drain, crossing-zeros and restart writes ignored while draining
+       and waiting, and the start at the next crossing-zero
      - every frame exact, no frame for the slots without a crossing
-     - pass, 4.0 s
+     - passed
    * - ``restart_edges``
      - restart writes completing at phase 0, with a crossing-zero and at phase
-       8, a crossing-zero and link frames in the stop cycle, blocking accesses
-       while stopped
+       8, a restart write completing with the crossing-zero that starts the
+       slot, a crossing-zero and link frames in the stop cycle, blocking
+       accesses while stopped
      - every frame exact, ``STATUS``, ``SLOT_INDEX``, ``CZ_IGNORED_COUNT`` and
        ``IRQ_STATUS`` as the model gives them
-     - pass, 3.1 s
+     - passed
    * - ``restart_stop``
      - accepts, test pulses, crossing-zeros, resyncs and commits sampled in the
        cycle the slot stops, commits pending or deferred at a stop, shadow
        writes around the stop and copy cycles
      - every frame, event, record and register read as the model gives it,
        refused writes with ``pslverr``
-     - pass, 23.8 s
+     - passed
    * - ``restart_slot_regs``
      - ``BCID`` and ``SLOT_INDEX`` read in every slot while running, in the
        six drain slots, in and after the stop cycle, while waiting in slot
@@ -572,45 +568,51 @@ Top-level tests
      - both registers counting on through the drain, holding the values of
        the last drained slot while stopped, ``BCID`` 0 with the next slot
        index after the new crossing-zero and both 0 after the reset
-     - pass (``make test``)
+     - passed
    * - ``monitor_links``
-     - CRC errors, crossing mismatches and both at once, skews 0 to 8, a
-       masked link, a link that drops and returns, ``IRQ_ENABLE.LINK_ERROR``
+     - CRC errors, crossing mismatches and both at once, skews 0 to 8 and
+       every link at every other skew after restarts, a masked link, a link
+       that loses the end of a frame and one that loses a header, each back at
+       the next crossing-zero, ``IRQ_ENABLE.LINK_ERROR``
      - every frame exact, link counters, ``LINK_STATUS``, rates,
        ``IRQ_STATUS`` and ``irq`` as the model gives them
-     - pass, 8.4 s
+     - passed
    * - ``monitor_hot``
      - towers active in 16, 12, 11 and 8 of 16 crossings, a window and a
        threshold of 0, a ``HOT_CTRL`` write in mid-traffic
      - ``HOT_MAP``, ``OCCUPANCY``, ``IRQ_STATUS.HOT_TOWER`` and ``irq``
-     - pass, 4.7 s
+     - passed
    * - ``monitor_selfcheck``
      - self-check mode committed under traffic, then plane 2 forced low for a
        crossing with candidates
      - ``SELFCHECK_STATUS``, ``SELFCHECK_COUNT``, ``IRQ_STATUS.SELFCHECK``,
        ``irq`` and every frame
-     - pass, 3.5 s
+     - passed
    * - ``monitor_spy``
      - six captures (immediate, test pulse, first link error, from both
        sources), a disarm, a repeated arming, a capture across a restart
      - every ``SPY_DATA`` word, ``SPY_CTRL``, ``SPY_STATUS``,
        ``IRQ_STATUS.SPY_DONE`` and ``irq``
-     - pass, 25.6 s
+     - passed
    * - ``monitor_inject``
-     - all 36 links injected on every crossing, half on test pulses, changes
-       in mid-crossing, refused ``PATTERN`` writes
+     - all 36 links injected on every crossing, a masked and a silent link
+       among them, then half on test pulses, changes in mid-crossing, refused
+       ``PATTERN`` writes
      - every frame exact, refused writes with ``pslverr`` and without effect
-     - pass, 6.0 s
+     - passed
    * - ``monitor_reset``
      - two resets in mid-traffic with the monitoring settings changed, a read
-       in the first cycle after each reset
-     - every monitoring register at its reset value, every frame exact
-     - pass, 4.4 s
+       in the first cycle after each reset, writes to read-only and unmapped
+       addresses
+     - every monitoring register at its reset value, refused writes with
+       ``pslverr``, every frame exact
+     - passed
    * - ``monitor_meet``
      - clearing writes swept a cycle at a time across counter steps and
-       ``SELFCHECK_STATUS``, a ``HOT_CTRL`` write across a map update
+       ``SELFCHECK_STATUS``, a ``HOT_CTRL`` write across a map update, a
+       ``PATTERN`` write in the cycle after the write that clears ``ENABLE``
      - every read within the values that the two orders allow
-     - pass, 28.4 s
+     - passed
    * - ``monitor_meet_spy``
      - a keyed arming write swept over nine cycles before a test-pulse
        sample, so that with any count of one to seven wait states one point
@@ -620,124 +622,126 @@ Top-level tests
        counted when the write completes before its sample and left out when
        the write completes in that cycle or later, so the capture starts
        after the next pulse
-     - pass (``make test``)
+     - passed
    * - ``monitor_meet_inject``
      - ``INJECT_CTRL.ENABLE`` set and cleared 9 to 0 cycles before t(N) of a
        test-pulse crossing
      - every frame exact, ``HOT_MAP`` as the model gives it
-     - pass, 4.6 s
+     - passed
    * - ``monitor_meet_irq``
      - a clear of one ``IRQ_STATUS`` bit swept across a new ``LINK_ERROR`` or
        ``HOT_TOWER`` cause of the same and of the other bit
      - every read, and ``irq`` in every cycle the model pins down
-     - pass, 11.8 s
+     - passed
    * - ``monitor_meet_irq_mon``
      - the same for ``SELFCHECK`` and ``SPY_DONE``
      - as ``monitor_meet_irq``
-     - pass, 28.8 s
+     - passed
    * - ``monitor_meet_irq_ctl``
      - the same for ``COMMIT_DONE`` and ``CZ_IGNORED``
      - as ``monitor_meet_irq``
-     - pass, 8.1 s
+     - passed
    * - ``monitor_meet_irq_ro``
      - the same for ``WINDOW_ERROR`` and ``DERAND_OVERFLOW``, against each
        other and against ``CZ_IGNORED``
      - as ``monitor_meet_irq``, every event and the event counters
-     - pass, 99.5 s
+     - passed
    * - ``monitor_meet_select``
      - an ``INJECT_SELECT`` write that selects or deselects the tower's link,
        swept around t(N)
      - as ``monitor_meet_inject``
-     - pass, 5.6 s
+     - passed
    * - ``eg_priority``
      - the fourteen decoy patterns of `Cluster ET priority`_ at an inner and an
        edge region
      - every frame exact, so each region takes its assigning template
-     - pass, 2.8 s
+     - passed
    * - ``readout``
      - 10,000 crossings from a library of physics crossings, accepts one per
        40 crossings on average and at least 3 apart, W 1 to 3, ``random``
        ready
      - every event and record exact, ``throttle`` under 1% of the slots,
        every frame exact
-     - pass, 148.2 s
+     - passed
    * - ``readout_full_occupancy``
      - the same with every core tower nonzero and ``always`` ready
      - every event exact and none dropped
-     - pass, 164.0 s
+     - passed
    * - ``readout_orbit``
      - accepts at the first crossing-zero, short orbits, windows at the L and
        W limits, accepts in a restart drain
      - windows before the start or into drain slots in error, crossing numbers
        of every window slot
-     - pass, 26.8 s
+     - passed
    * - ``readout_links``
      - CRC errors, mismatches, a link down and back, masked links, in the
        crossings read out
      - every record with the model's statuses and bad towers at 0
-     - pass, 7.8 s
+     - passed
    * - ``readout_resync``
      - ``READOUT`` commits with accepts pending, W 0, a derandomizer filled to
        63 crossings
      - pending windows with their own L and W, drops, ``RO_DROP_COUNT``,
        ``IRQ_STATUS.DERAND_OVERFLOW`` and ``throttle``
-     - pass, 12.5 s
+     - passed
    * - ``readout_reset``
      - a reset while the stream is stalled in mid-event, an accept and an
        access in the first cycle after reset
      - the cut event, silence in and after the reset, events numbered from 0
-     - pass, 6.9 s
+     - passed
    * - ``readout_reset_access``
      - a reset with the stream stalled and ``throttle`` high, then an accept
        and a ``RO_WATERMARK`` read in the first cycle after reset
      - the cut event, outputs low through the reset, reset values, counters
        of the new accept only
-     - pass, 6.4 s
+     - passed
    * - ``readout_throttle``
-     - W 3 accepts into a held stream up to the high mark, ``RO_WATERMARK``
-       writes, a release and a clear of ``RO_THROTTLE_COUNT``
+     - W 3 accepts into a stream held from the start until 64 crossings are
+       held with drops, ``RO_WATERMARK`` writes while the slot waits, a
+       release and a clear of ``RO_THROTTLE_COUNT``, then marks H 6 and Lw 3
+       at W 1 with the stream held again
      - ``throttle`` in every cycle of the checked blocks, ``RO_OCCUPANCY``
        and ``RO_THROTTLE_COUNT``
-     - pass, 10.1 s
+     - passed
    * - ``readout_midrun``
      - the stream held, released and held again in mid-run
      - drops, ``throttle`` and ``RO_OCCUPANCY`` where the model pins them
        down, every event
-     - pass, 16.2 s
+     - passed
    * - ``readout_lost``
      - accepts in every slot at L 480 and W 3, then 10 slots apart
      - every event and record, stream-decided drops, lost records from the
        copy sequence
-     - pass, 19.2 s
+     - passed
    * - ``readout_lost_mix``
      - the same at W 1 and W 2, and at W 3 one and two slots apart with
        window errors
      - as ``readout_lost``
-     - pass, 26.9 s
+     - passed
    * - ``readout_lost_restart``
      - the same burst through a restart request with an accept in every drain
        slot, then a new start
      - as ``readout_lost``, drain slots overwriting no row
-     - pass, 20.7 s
+     - passed
    * - ``readout_lost_restart_window``
      - accepts after a restart whose windows read crossings from before it
      - as ``readout_lost``, old records read with their own slot indices or
        lost
-     - pass, 21.6 s
+     - passed
    * - ``readout_lost_reset``
      - the same burst cut by a reset, then a second burst
      - as ``readout_lost``, the copy sequence and event numbers restarted
-     - pass, 34.6 s
+     - passed
    * - ``readout_restart``
      - accepts at least three slots apart whose windows lie before, across and
        after a restart and its drain
      - old crossings with their own slot indices, windows into drain slots in
        error
-     - pass, 9.8 s
+     - passed
    * - ``readout_inject``
      - accepts of injected crossings, every link and then half on test pulses
      - every event and record
-     - pass, 7.1 s
+     - passed
    * - ``restart_stop_irq``
      - 20 restarts, each with a commit copied in the cycle after the stop: a
        request pending from the drain, a commit deferred to the stop slot and
@@ -748,7 +752,7 @@ Top-level tests
        it, ``CTRL`` 1 up to the copy cycle and 0 after it, ``irq`` in every
        cycle from the fourth drain slot to two slots after the stop (960
        cycles)
-     - pass (``make test``)
+     - passed
    * - ``readout_release_edge``
      - L 1 and W 1, the stream held and the derandomizer filled with 64
        events, then single ready cycles two cycles before, one before, in and
@@ -756,7 +760,7 @@ Top-level tests
      - the accept kept when the last beat came before its cycle and dropped
        when it came in it or later, every event, the counters and
        ``throttle`` in every cycle
-     - pass (``make test``)
+     - passed
    * - ``readout_copy_start``
      - L 480 and W 3, a restart after 520 crossings, then 27 accepts in every
        slot from the next crossing-zero, the first three with t(s) + 3 free
@@ -764,14 +768,14 @@ Top-level tests
      - every event and record as in ``readout_lost``, the 27th event losing
        records 0 and 1 (a copy start of t(s) + 4 loses record 2 as well),
        with a ``witness`` line for that copy state
-     - pass (``make test``)
+     - passed
    * - ``readout_reset_held``
      - L 1 and W 1, marks of 6 and 3, the stream held, events sent by ready
        pulses so that ``throttle`` falls, and a reset with six events held
      - ``throttle`` in every cycle up to the reset and after it, 36 reads of
        ``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT`` in slot blocks, the held
        events not sent
-     - pass (``make test``)
+     - passed
    * - ``readout_throttle_edge``
      - L 1 and W 1, marks of 5 and 2, the stream held throughout and all 11
        events sent by ready pulses, the marks moved five times while the slot
@@ -779,7 +783,7 @@ Top-level tests
      - ``throttle`` in every cycle (855 block cycles) and the occupancy reads
        as the model gives them, five in-block count reads near a slot start
        with ``throttle`` high left unchecked
-     - pass (``make test``)
+     - passed
    * - ``meet_start``
      - six starts from a crossing-zero, each after a commit request made
        while waiting that switches between two menus (jet seed, sum
@@ -798,7 +802,7 @@ Top-level tests
        joint write committed in the cycle after the stop. ``CTRL``,
        ``STATUS``, ``COMMIT_COUNT`` and ``REFUSED_COUNT`` as the model gives
        them
-     - pass (``make test``)
+     - passed
    * - ``meet_reset_access``
      - fourteen blocking accesses, each with its setup phase in the cycle
        before a reset of one or four cycles and its access phase held
@@ -813,7 +817,7 @@ Top-level tests
        each write in force afterwards on top of the reset values, the commit
        request made at once, each read with the reset value, every frame and
        event exact
-     - pass (``make test``)
+     - passed
    * - ``meet_reset_drain``
      - a commit made by a resync, a second one deferred into the drain of a
        restart, injection on every crossing, a hot-tower window and the spy
@@ -823,7 +827,7 @@ Top-level tests
        and the monitoring controls at their reset values, every crossing
        after the reset under the reset settings and not injected, every
        frame exact
-     - pass (``make test``)
+     - passed
    * - ``meet_commit_copy``
      - ``COMMIT_REQUEST`` written again in the copy cycle t(k) + 1 of a
        resync commit in slot k, with a shadow write at t(k) + 7 and a resync
@@ -835,7 +839,7 @@ Top-level tests
        defer nothing, and the epoch of the frames flips twice. Every frame
        exact, ``COMMIT_COUNT``, ``DEFER_COUNT`` and ``JET_SEED`` as the model
        gives them
-     - pass (``make test``)
+     - passed
    * - ``meet_irq_first``
      - a write of 1 to one ``IRQ_STATUS`` bit completing in the first cycle
        of the window of a new cause of that bit, for ``CZ_IGNORED`` (a
@@ -846,7 +850,7 @@ Top-level tests
      - the bit set after each meet, because the cause comes in the cycle of
        the clear or later, and every frame and event exact. The model alone
        leaves these reads open
-     - pass (``make test``)
+     - passed
    * - ``meet_counts``
      - clearing writes of ``CZ_IGNORED_COUNT``, ``COMMIT_COUNT`` and
        ``DEFER_COUNT`` swept one cycle at a time from three cycles before the
@@ -859,7 +863,7 @@ Top-level tests
        before its window and new after it, and within the bits that both
        values share inside it (33 reads exact, 13 on shared bits). The
        generator checks every read outside a window against the model
-     - pass (``make test``)
+     - passed
    * - ``meet_readout_counts``
      - L 1 and W 1, so every accept is a window error of one crossing, and the
        stream held until the end. Clearing writes of
@@ -872,7 +876,7 @@ Top-level tests
      - each read as the model gives it for the wait states seen: 1 after a
        clear completing by t(s) + 1, 0 after one from t(s) + 5, and 0 or 1
        (all other bits checked) in between. 27 reads keyed, every event exact
-     - pass (``make test``)
+     - passed
    * - ``meet_commit_stop``
      - a commit request pending when a drained slot stops, with
        ``COMMIT_REQUEST`` written again to complete at the stop, at stop + 1
@@ -883,7 +887,7 @@ Top-level tests
        and ``COMMIT_COUNT`` one lower than with the write at stop + 2, which
        makes a new request), ``STATUS`` and ``DEFER_COUNT`` as the model
        gives them, every frame exact
-     - pass (``make test``)
+     - passed
    * - ``meet_pattern_hold``
      - one link injected on every crossing from a fixed pattern, ``ENABLE``
        cleared within the slot of crossing N, then a keyed ``PATTERN`` write
@@ -893,7 +897,7 @@ Top-level tests
      - ``pslverr`` of each write and the word read back as the model gives
        them for the wait states seen: refused up to t(N) + 28 and taken after
        it. Every frame exact
-     - pass (``make test``)
+     - passed
    * - ``meet_hot_release``
      - one core tower active in crossings N to N + 2 and silent otherwise,
        ``HOT_CTRL`` at window 0, then a keyed write of window 3 and
@@ -904,7 +908,7 @@ Top-level tests
      - the tower hot when the write completes by t(N) + 20, so that N is
        counted in the new window, and not hot when it completes later (six
        reads keyed), every frame exact
-     - pass (``make test``)
+     - passed
    * - ``meet_status``
      - twice, with the reads one cycle apart the second time: ``STATUS``
        read across a start from a crossing-zero, a resync commit, a deferring
@@ -914,7 +918,7 @@ Top-level tests
      - every read outside the windows of the specification (Registers)
        exact (28), and every read inside one checked on the bits that the
        window leaves fixed (30)
-     - pass (``make test``)
+     - passed
    * - ``meet_throttle_clear``
      - L 1 and W 1, marks H 3 and Lw 2, two one-beat events held and the
        stream held except in ready pulses. Fifteen points, each an accept
@@ -927,7 +931,7 @@ Top-level tests
        clear completing by t(k) + 1, 0 after one from t(k) + 6, and 0 or 1
        (all other bits checked) in between. ``throttle`` exact in every
        cycle, every event exact
-     - pass (``make test``)
+     - passed
    * - ``meet_watermark``
      - L 1 and W 1, eleven one-beat events held and the stream held except in
        ready pulses. Eleven points, each a keyed ``RO_WATERMARK`` write that
@@ -938,7 +942,7 @@ Top-level tests
      - each read as the model gives it for the wait states seen: 2 when the
        write completes by t(k) − 3, 1 from t(k) − 1, and 1 or 2 at t(k) − 2,
        ``throttle`` exact wherever every count gives one level
-     - pass (``make test``)
+     - passed
    * - ``meet_monitor_first``
      - the clearing writes of ``monitor_meet`` across the steps of the three
        link counters, ``EG_RATE[1]``, ``JET_RATE``, ``SELFCHECK_COUNT`` and
@@ -948,7 +952,7 @@ Top-level tests
      - each read as the model gives it for the wait states seen, with the
        step kept by a clear in the first cycle of its window (49 points) and
        taken by one after the window, every frame exact
-     - pass (``make test``)
+     - passed
    * - ``soak``
      - a working day in two runs of 2,400 and 1,600 crossings: occupancy
        shifts, retunes, link faults, accepts with ``random`` ready,
@@ -956,34 +960,35 @@ Top-level tests
        mismatch, a restart
      - every frame, event, record, read and ``irq`` check as the model gives
        them
-     - pass, 115.7 s
+     - passed
    * - ``soak_short``
      - the same day generator with another seed, runs of 1,500 and 900
        crossings
      - as ``soak``
-     - pass, 77.6 s
+     - passed
    * - ``readout_stale``
      - 1,120 crossings alternating dense, sparse and empty one pipeline depth
        apart, W 1 to 3, CRC errors on sparse towers
      - every event and record, so nothing of the older crossing on a row
        shows
-     - pass, 22.1 s
+     - passed
    * - ``readout_reset_stale``
      - three runs separated by resets right after an accept, rows read that
        were last written before a reset
      - every event and record, windows before the new start in error, events
        numbered from 0 after each reset
-     - pass, 26.7 s
+     - passed
    * - ``readout_reset_stale_random``
      - as ``readout_reset_stale`` with ``random`` ready and another seed
      - as ``readout_reset_stale``
-     - pass, 31.0 s
+     - passed
    * - ``sparse``
      - dense crossings each followed by one with a single tower or none, runs
-       of empty crossings, lone candidates and jets, commits between dense and
-       empty crossings
+       of empty crossings, lone candidates and jets, a masked link and a bad
+       link on otherwise empty crossings, commits between dense and empty
+       crossings
      - every frame exact, latency 54
-     - pass, 6.3 s
+     - passed
 
 Every readout test reads ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``,
 ``RO_WINDOW_ERROR_COUNT``, ``RO_WATERMARK`` and ``IRQ_STATUS`` at the end.
@@ -1001,9 +1006,6 @@ the day twice from its seed so that ``irq`` is checked wherever the first run
 of the model pins it down. Its readout counters are read in pairs around
 every fourth accept whose neighbouring slots are free, one read completing by
 t(s) and the other from t(s) + 5.
-
-A failing test stays in its list and is entered in ``dv/known_failures.txt``
-with its reason.
 
 Reduced build
 ~~~~~~~~~~~~~
@@ -1023,121 +1025,121 @@ written with ``--geometry reduced``.
    * - ``smoke``
      - the smoke case at reduced size
      - every frame exact, latency 54
-     - pass, 1.3 s
+     - passed
    * - ``physics``
-     - 2,000 crossings of the physics generator on the 6 by 6 grid
+     - 2,001 crossings of the physics generator on the 6 by 6 grid
      - every frame exact, latency 54
-     - pass, 19.1 s
+     - passed
    * - ``eg_priority``
      - the decoy patterns on the one region, every decoy assigning into the
        halo
      - every frame exact
-     - pass, 1.7 s
+     - passed
    * - ``physics_eg``
-     - 2,000 crossings with e/γ showers in the core
+     - 2,001 crossings with e/γ showers in the core
      - every frame exact
-     - pass, 19.5 s
+     - passed
    * - ``regs``
      - the full-build case, with the shadow registers that the reduced build
        does not use
      - every read back as written
-     - pass, 1.7 s
+     - passed
    * - ``restart_edges``
      - the full-build case at reduced size
      - as in the full build
-     - pass, 1.8 s
+     - passed
    * - ``restart_stop``
      - the full-build case with L 4 and W 1, and L 5 for the commits at the
        stop
      - as in the full build
-     - pass, 6.7 s
+     - passed
    * - ``restart_slot_regs``
      - the full-build case at reduced size
      - as in the full build
-     - pass (``make test``)
+     - passed
    * - ``monitor_meet``
      - the full-build case at reduced size
      - as in the full build
-     - pass, 11.8 s
+     - passed
    * - ``monitor_meet_spy``
      - the full-build case at reduced size
      - as in the full build
-     - pass (``make test``)
+     - passed
    * - ``monitor_meet_inject``
      - the full-build case at reduced size
      - as in the full build
-     - pass, 2.6 s
+     - passed
    * - ``monitor_meet_irq``
      - the full-build case at reduced size
      - as in the full build
-     - pass, 7.9 s
+     - passed
    * - ``monitor_meet_irq_mon``
      - the full-build case at reduced size
      - as in the full build
-     - pass, 15.6 s
+     - passed
    * - ``monitor_meet_irq_ctl``
      - the full-build case at reduced size
      - as in the full build
-     - pass, 3.5 s
+     - passed
    * - ``monitor_meet_irq_ro``
-     - the full-build case, the derandomizer filled by 16 accepts at L 4 and
-       W 1
+     - the full-build case, the derandomizer filled by 15 or 16 window errors
+       at L 1, and by 16 accepts at L 4 and W 1 before the drops
      - as in the full build
-     - pass, 21.6 s
+     - passed
    * - ``monitor_meet_select``
      - the full-build case at reduced size
      - as in the full build
-     - pass, 2.8 s
+     - passed
    * - ``monitor_small``
      - link counters, hot towers, a spy capture from a wrapping link base,
        injection with readout, reads of planes and links the build lacks
      - every read and record as the model gives it
-     - pass, 4.4 s
+     - passed
    * - ``readout_small``
      - L 4 and W 1 with a held stream, drops, window errors, W 0, accepts in
        a restart drain
      - every event and record
-     - pass, 4.4 s
+     - passed
    * - ``readout_throttle``
      - accepts into a held stream at the reset marks until 16 crossings are
        held, a release, then only H written
      - ``throttle`` where the model pins it down, ``RO_OCCUPANCY``,
        ``RO_THROTTLE_COUNT`` and ``RO_WATERMARK``
-     - pass, 3.7 s
+     - passed
    * - ``readout_reset_access``
      - the full-build case with L 4, W 1 and marks of 2 and 1
      - as in the full build
-     - pass, 2.5 s
+     - passed
    * - ``soak``
      - the full-build day at reduced size with L 4 and W 1
      - as in the full build
-     - pass, 69.5 s
+     - passed
    * - ``soak_short``
      - the full-build day of ``soak_short`` at reduced size
      - as in the full build
-     - pass, 35.0 s
+     - passed
    * - ``readout_stale``
      - 240 crossings with the four-row pipeline, L 4 and W 1
      - as in the full build
-     - pass, 3.2 s
+     - passed
    * - ``readout_reset_stale``
      - five runs at L 4 and W 1, rows 0 to 3 read right after the resets
      - as in the full build
-     - pass, 1.6 s
+     - passed
    * - ``readout_reset_stale_random``
      - the same with ``random`` ready and another seed
      - as in the full build
-     - pass, 2.0 s
+     - passed
    * - ``sparse``
      - the full-build case on the 6 by 6 grid, 186 crossings
      - as in the full build
-     - pass, 1.8 s
+     - passed
    * - ``restart_stop_irq``, ``readout_release_edge``,
        ``readout_reset_held``, ``readout_throttle_edge``
      - the full-build cases at reduced size, the derandomizer of
        ``readout_release_edge`` filled by 16 events
      - as in the full build
-     - pass (``make test``)
+     - passed
    * - ``meet_start``, ``meet_counts``, ``meet_reset_access``,
        ``meet_reset_drain``, ``meet_commit_copy``, ``meet_irq_first``,
        ``meet_readout_counts``, ``meet_commit_stop``, ``meet_pattern_hold``,
@@ -1146,14 +1148,14 @@ written with ``--geometry reduced``.
      - the full-build cases at reduced size, the derandomizer of
        ``meet_readout_counts`` filled by 16 window errors
      - as in the full build
-     - pass (``make test``)
+     - passed
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
 
-Every folder of ``dv/unit`` holds one testbench (id ``unit/<unit>``), and a
-``tb_reduced.f`` beside it builds the same testbench at reduced size (id
-``unit/<unit>_reduced``). Each testbench carries its own reference, written
+Every folder of ``dv/unit`` holds one testbench (id ``unit/<unit>``). Where a
+``tb_reduced.f`` lies beside it, it builds the same testbench at reduced size
+(id ``unit/<unit>_reduced``). Each testbench carries its own reference, written
 from the specification, and binds the unit's checker modules.
 
 .. list-table::
@@ -1175,7 +1177,7 @@ from the specification, and binds the unit's checker modules.
        saturation, then random traffic from three seeds
      - every output in every cycle against the cycle model
        ``tb_ctl_model.sv``
-     - pass, 60.0 s
+     - passed
    * - ``unit/eg_find``
      - single electrons, two-tower clusters, four neighbouring chips, halo
        rings, hadronic overlaps, a second quiet level, plane enables,
@@ -1183,34 +1185,34 @@ from the specification, and binds the unit's checker modules.
        priority decoys
      - every region code, cluster ET, saturation and quiet flag against the
        testbench's template function
-     - pass, 75.5 s
+     - passed
    * - ``unit/eg_find_reduced``
      - the same at 6 by 6 with two planes
      - as ``unit/eg_find``
-     - pass, 1.8 s
+     - passed
    * - ``unit/esum``
      - random crossings, every tower saturated, rounding of negative column
        sums, energy in the halo only, crossings right after reset, bank
        switches with two epochs in flight
      - ΣET, Ex, Ey and saturation against the testbench's sum rules
-     - pass, 9.5 s
+     - passed
    * - ``unit/esum_reduced``
      - the same at 6 by 6, where lane 1 carries no core column
      - as ``unit/esum``
-     - pass (``make test``)
+     - passed
    * - ``unit/jet_find``
      - directed jets on the full and the 6 by 6 grid side by side (one
        super-tower, plateaus, saturation, core edge, energy below the e/γ
        thresholds), the seed at equality, epoch switches, resets, random maps
      - every jet beat against the testbench's jet rules and hand-written
        expectations
-     - pass, 1.0 s
+     - passed
    * - ``unit/lib``
      - random and same-address traffic on both RAM wrappers, clock gate
        enables changing in both clock phases
      - read data against reference memories, array clock edges only on
        accesses, no race between the gated and the main clock
-     - pass, 0.2 s
+     - passed
    * - ``unit/lnk_rx``
      - skews 0 to 8, CRC and crossing-number errors, frames one word early
        and nine words late, cut frames and holes, alignment frames with
@@ -1219,33 +1221,33 @@ from the specification, and binds the unit's checker modules.
        0, random traffic
      - released towers and link statuses against the alignment reference,
        masked receivers holding still
-     - pass, 36.1 s
+     - passed
    * - ``unit/lnk_rx_reduced``
      - the same at reduced size
      - as ``unit/lnk_rx``
-     - pass, 10.4 s
+     - passed
    * - ``unit/mon``
      - register map, link counters, rates and self-check, hot towers, spy
        captures, pattern injection and its refusal window, reset in
        mid-traffic
      - every read, interrupt cause and injected selection against the
        testbench's reference
-     - pass, 4.2 s
+     - passed
    * - ``unit/mon_reduced``
      - the same at reduced size
      - as ``unit/mon``
-     - pass, 1.1 s
+     - passed
    * - ``unit/obj_sort``
      - all-equal keys, few candidates, saturated keys, a candidate at every
        group position, random keys at the chip's pace, resets, on 8 rows and
        1 row side by side
      - both object lists against a plain sort
-     - pass, 2.4 s
+     - passed
    * - ``unit/out_fmt``
      - 351 crossings of random objects, codes, sums and link statuses on two
        banks
      - every word of every frame from t(N) + 54 against the frame layout
-     - pass, 0.4 s
+     - passed
    * - ``unit/ro_buf``
      - 17 cases: registers at reset, windows before the start, full
        occupancy, random backpressure, a full derandomizer, an accept beside a
@@ -1257,16 +1259,16 @@ from the specification, and binds the unit's checker modules.
        one-cycle reset
      - every event beat for beat against the predicted event, counters,
        ``throttle`` and the stream rules
-     - pass (``make test``)
+     - passed
    * - ``unit/ro_buf_reduced``
      - the same cases at reduced size
      - as ``unit/ro_buf``
-     - pass (``make test``)
+     - passed
    * - ``unit/twr_cal``
      - every code against every factor on both layers, coder corners, the
        second quiet level, random traffic with resets and bank switches
      - every tower beat against the calibration formula and the class coder
-     - pass, 11.6 s
+     - passed
 
 Model checks
 ~~~~~~~~~~~~
@@ -1692,22 +1694,18 @@ is left out of the proofs on ``il_l1calo``.
 Proof results
 ~~~~~~~~~~~~~
 
-Every task below ran in the formal phase of ``make ci`` on commit 87617ef, at
-its CI depth (``FORMAL_DEPTH=ci``), one task at a time with a limit of 3,600 s
-(``build/formal/results.tsv``). All 27 passed in 2,580 s of processor time.
+Every task ran at its CI depth (``FORMAL_DEPTH=ci``) in the formal phase of
+the CI run named under `Tests`_, with a limit of 3,600 s a task
+(``build/formal/results.tsv``).
 
-Every task also ran with ``make formal`` at the depth of the fifth column
-(``FORMAL_DEPTH=full``), two tasks at a time with the same limit. It was run
-as ``scripts/formal.sh`` in two parts. The ``ctl_commit``, ``eg_exclusive``
-and ``mon`` tasks ran on commit e6bbc73, and the ``counters``, ``latency``,
-``lnk_rx_align`` and ``ro_order`` tasks on commit a1db88a, which applies
-written ``RO_WATERMARK`` marks one cycle later in ``il_ro_buf``. The files
-read by the first part are the same on both commits (``git diff``). All 27
-tasks passed in 1,287 s of wall time (113 s and 1,174 s for the two parts) and
-2,139 s of processor time.
+Every task also ran at the depth of the fifth column with ``make formal
+JOBS=2`` (``FORMAL_DEPTH=full``) and the same limit on commit f866d92, whose
+``rtl``, ``dv`` and ``include`` folders are those of 660ca4e. That run took
+1,095 s of wall time and 1,794 s of processor time.
 
-Each result gives the processor time of the task. A cover task passes when
-every cover statement is reached.
+A bounded task passes when no assertion fails up to its depth, an unbounded
+task is proved, and a cover task passes when every cover statement is reached.
+``build/formal/results.tsv`` gives the processor time of each task.
 
 .. list-table::
    :header-rows: 1
@@ -1727,216 +1725,216 @@ every cover statement is reached.
      - abc bmc3
      - 45
      - 36
-     - pass, 151 s
-     - pass, 90 s
+     - passed
+     - passed
    * - ``lnk_rx_align`` ``link4``
      - ``il_l1calo_harness``
      - the same, link 4
      - abc bmc3
      - 45
      - 36
-     - pass, 145 s
-     - pass, 91 s
+     - passed
+     - passed
    * - ``lnk_rx_align`` ``link8``
      - ``il_l1calo_harness``
      - the same, link 8
      - abc bmc3
      - 45
      - 36
-     - pass, 150 s
-     - pass, 93 s
+     - passed
+     - passed
    * - ``lnk_rx_align`` ``any``
      - ``il_l1calo_harness``
      - the same, any of the nine links
      - abc bmc3
      - 30
      - 30
-     - pass, 432 s
-     - pass, 114 s
+     - passed
+     - passed
    * - ``lnk_rx_align`` ``wide4``
      - ``il_lnk_rx_harness``, ``COLS`` = 24
      - the same, link 4 with eight payload words in the grid
      - abc bmc3
      - 36
      - 30
-     - pass, 130 s
-     - pass, 89 s
+     - passed
+     - passed
    * - ``latency`` ``bmc``
      - ``il_l1calo_harness``
      - a header exactly at t(N) + 54 for every crossing and at no other time
      - abc bmc3
      - 130
      - 130
-     - pass, 248 s
-     - pass, 65 s
+     - passed
+     - passed
    * - ``ctl_commit`` ``bmc``
      - ``il_ctl_harness``
      - atomic shadow commit, a bit of the settings chosen by the solver
      - abc bmc3
      - 36
      - 24
-     - pass, 208 s
-     - pass, 112 s
+     - passed
+     - passed
    * - ``ctl_commit`` ``bit0``
      - ``il_ctl_harness``
      - the same for bit 0 of ``cfg_t``
      - abc pdr
      - unbounded
      - unbounded
-     - pass, 42 s
-     - pass, 23 s
+     - proved
+     - proved
    * - ``ctl_commit`` ``bit11``
      - ``il_ctl_harness``
      - the same for bit 11
      - abc pdr
      - unbounded
      - unbounded
-     - pass, 60 s
-     - pass, 16 s
+     - proved
+     - proved
    * - ``ctl_commit`` ``bit1086``
      - ``il_ctl_harness``
      - the same for bit 1086
      - abc pdr
      - unbounded
      - unbounded
-     - pass, 47 s
-     - pass, 20 s
+     - proved
+     - proved
    * - ``ctl_commit`` ``bit1290``
      - ``il_ctl_harness``
      - the same for bit 1290
      - abc pdr
      - unbounded
      - unbounded
-     - pass, 42 s
-     - pass, 14 s
+     - proved
+     - proved
    * - ``ro_order`` ``bmc``
      - ``il_ro_buf_harness``
      - readout in order, nothing lost or duplicated, dropped flag at every gap, header slot and W
      - abc bmc3
      - 17
      - 16
-     - pass, 170 s
-     - pass, 82 s
+     - passed
+     - passed
    * - ``ro_order`` ``small``
      - ``il_ro_buf_harness``, ``DERAND_EVENTS`` = 1
      - the same with a one-event derandomizer
      - abc bmc3
      - 18
      - 17
-     - pass, 180 s
-     - pass, 64 s
+     - passed
+     - passed
    * - ``ro_order`` ``records``
      - ``il_ro_buf_harness`` with ``RECORDS``, ``DERAND_EVENTS`` = 1
      - the same with records: each of its own window slot, lost records empty, bitmap and code lanes, ``m_axis_tlast`` on the last beat
      - abc bmc3
      - 74
      - 54
-     - pass, 164 s
-     - pass, 980 s
+     - passed
+     - passed
    * - ``ro_order`` ``contents``
      - as ``records``
      - every record of one slot chosen by the solver carries that slot's release
      - abc bmc3
      - 74
      - 54
-     - pass, 47 s
-     - pass, 209 s
+     - passed
+     - passed
    * - ``ro_order`` ``cover``
      - as ``records``
      - an event whose last record is not lost and has nonzero towers (cover, step 73 only)
      - smtbmc boolector
      - 74, step 73 only
      - 74, step 73 only
-     - every cover reached, 247 s
-     - every cover reached, 47 s
+     - every cover reached
+     - every cover reached
    * - ``eg_exclusive`` ``prove``
      - ``eg_exclusive``
      - no two planes give an E-flag to one region
      - abc pdr
      - unbounded
      - unbounded
-     - pass, 5 s
-     - pass, 1 s
+     - proved
+     - proved
    * - ``eg_exclusive`` ``cover``
      - ``eg_exclusive``
      - each plane flags a region in normal mode (cover)
      - smtbmc yices
      - 20
      - 20
-     - every cover reached, 5 s
-     - every cover reached, 1 s
+     - every cover reached
+     - every cover reached
    * - ``mon`` ``counters``
      - ``il_mon_harness``
      - the 31 monitoring counters stop at their maximum, and a clear meeting a step leaves the step
      - smtbmc yices, k-induction
      - unbounded, induction length 6
      - the same
-     - pass, 6 s
-     - pass, 1 s
+     - proved
+     - proved
    * - ``mon`` ``selfcheck``
      - ``il_mon_harness``
      - ``SELFCHECK_STATUS`` set only by a mismatch and cleared only by its write
      - abc pdr
      - unbounded
      - unbounded
-     - pass, 3 s
-     - pass, under 1 s
+     - proved
+     - proved
    * - ``mon`` ``hot``
      - ``il_mon_harness``
      - hot-tower cause, ``HOT_CTRL`` write keeps the map and clears the counts
      - smtbmc bitwuzla, k-induction
      - unbounded, induction length 12
      - the same
-     - pass, 4 s
-     - pass, 1 s
+     - proved
+     - proved
    * - ``mon`` ``unit``
      - ``il_mon_harness``
      - link counters and ``LINK_STATUS`` of one link, link-error cause, spy capture rules, pattern write refusal
      - smtbmc yices, k-induction
      - unbounded, induction length 8
      - the same
-     - pass, 23 s
-     - pass, 5 s
+     - proved
+     - proved
    * - ``mon`` ``irq``
      - ``il_ctl_harness``
      - ``IRQ_STATUS`` set by its cause and cleared by a write of one, ``irq`` the OR of the enabled bits
      - abc pdr
      - unbounded
      - unbounded
-     - pass, 7 s
-     - pass, 2 s
+     - proved
+     - proved
    * - ``counters`` ``ctl``
      - ``il_ctl_harness``
      - the four control counters, and each steps exactly on its cause at the ports
      - smtbmc yices, k-induction
      - unbounded, induction length 8
      - the same
-     - pass, 7 s
-     - pass, 1 s
+     - proved
+     - proved
    * - ``counters`` ``ro_buf``
      - ``il_ro_buf_harness`` with ``RESETS``
      - the four readout counters, stepped by the unit's event nets
      - smtbmc yices, k-induction
      - unbounded, induction length 8
      - the same
-     - pass, 6 s
-     - pass, 2 s
+     - proved
+     - proved
    * - ``counters`` ``ro_buf_causes``
      - ``il_ro_buf_harness`` with ``RESETS``, ``DERAND_EVENTS`` = 1
      - each readout counter steps exactly with its cause at the unit inputs
      - abc bmc3
      - 16
      - 16
-     - pass, 40 s
-     - pass, 13 s
+     - passed
+     - passed
    * - ``counters`` ``ro_buf_cover``
      - as ``ro_buf_causes``
      - a drop, a window error, a throttled slot start and an event release (covers)
      - smtbmc yices
      - 16
      - 16
-     - every cover reached, 11 s
-     - every cover reached, 3 s
+     - every cover reached
+     - every cover reached
 
 
 A task passes only on ``PASS`` from ``sby``, so a time-out, an undecided
@@ -2259,7 +2257,7 @@ The bugs below are deliberate test bugs for the proofs. Each was applied by
 hand to a copy of the RTL, never to ``rtl/``, and each was caught by the
 proof. Seven were also run in simulation, where the concurrent assertion
 fired. They are not part of ``make formal``, ``make mutants`` or ``make ci``,
-and none was run again on commit 87617ef.
+and none was run again on the sources of the results in this document.
 
 .. list-table::
    :header-rows: 1
@@ -2443,14 +2441,13 @@ The rows were drawn by ``scripts/mutants.py --draw <unit>``, three a unit:
 then the operator on each line. A unit already in the table is not drawn
 again, so later draws only add rows.
 
-The results are those of ``make mutants-ci`` in ``make ci`` on commit 87617ef,
-seed 1 (``build/mutants/<id>/mutant.log``), where every unit testbench had
-passed, so every row ran. 24 rows were killed, 5 were proved equivalent and 1
-survived with its waiver.
+The results are those of the mutants phase of the CI run named under
+`Tests`_ (``build/mutants/<id>/mutant.log``). Every unit testbench had passed
+in its test phase, so every row ran.
 
 .. list-table::
    :header-rows: 1
-   :widths: 7 10 25 13 15 30
+   :widths: 7 10 27 13 15 28
 
    * - Row
      - Unit
@@ -2463,186 +2460,181 @@ survived with its waiver.
      - ``il_out_fmt.sv:384``
      - zero-to-one
      - ``unit/out_fmt``
-     - killed, assertion il_out_fmt_chk.sv line 24 failed
+     - killed
    * - M02
      - out_fmt
      - ``il_out_fmt.sv:372``
      - one-to-zero
      - ``unit/out_fmt``
-     - killed, assertion il_out_fmt_chk.sv line 14 failed
+     - killed
    * - M03
      - out_fmt
      - ``il_out_fmt.sv:218``
      - lt-to-le
      - ``unit/out_fmt``
-     - killed, test failed
+     - killed
    * - M04
      - ctl
      - ``il_ctl_apb.sv:81``
      - and-to-or
      - ``unit/ctl``
-     - killed, assertion ``data_with_ready`` failed
+     - killed
    * - M05
      - ctl
      - ``il_ctl_regs.sv:85``
      - zero-to-one
      - ``unit/ctl``
-     - killed, test failed
+     - killed
    * - M06
      - ctl
      - ``il_ctl_regs.sv:215``
      - lt-to-le
      - ``unit/ctl``
-     - killed, test failed
+     - killed
    * - M07
      - lnk_rx
      - ``il_lnk_rx_link.sv:155``
      - or-to-and
      - ``unit/lnk_rx``
-     - killed, test failed
+     - killed
    * - M08
      - lnk_rx
      - ``il_lnk_rx_link.sv:151``
      - drop-not
      - ``unit/lnk_rx``
-     - killed, test failed
+     - killed
    * - M09
      - lnk_rx
      - ``il_lnk_rx_link.sv:343``
      - lt-to-le
      - ``unit/lnk_rx``
-     - survived, eqy fails, waived
+     - survived, waived
    * - M10
      - twr_cal
      - ``il_twr_cal_tower.sv:173``
      - and-to-or
      - ``unit/twr_cal``
-     - killed, assertion ``stage_3_hold`` failed
+     - killed
    * - M11
      - twr_cal
      - ``il_twr_cal_tower.sv:212``
      - ne-to-eq
      - ``unit/twr_cal``
-     - killed, assertion ``column_quiet_flag`` failed
+     - killed
    * - M12
      - twr_cal
      - ``il_twr_cal.sv:56``
      - eq-to-ne
      - ``unit/twr_cal``
-     - killed, assertion ``beat_follows_input`` failed
+     - killed
    * - M13
      - eg_find
      - ``il_eg_find.sv:388``
      - zero-to-one
      - ``unit/eg_find``
-     - killed, assertion ``region_codes`` failed
+     - killed
    * - M14
      - eg_find
      - ``il_eg_find_region.sv:91``
      - bitor-to-bitand
      - ``unit/eg_find``
-     - killed, test failed
+     - killed
    * - M15
      - eg_find
      - ``il_eg_find_template.sv:34``
      - bitor-to-bitand
      - ``unit/eg_find``
-     - killed, test failed
+     - killed
    * - M16
      - jet_find
      - ``il_jet_find.sv:352``
      - and-to-or
      - ``unit/jet_find``
-     - killed, assertion ``jet_hold`` failed
+     - killed
    * - M17
      - jet_find
      - ``il_jet_find.sv:305``
      - lt-to-le
      - ``unit/jet_find``
-     - proved equivalent by eqy (43 partitions)
+     - equivalent (eqy, 43 partitions)
    * - M18
      - jet_find
      - ``il_jet_find.sv:77``
      - lt-to-le
      - ``unit/jet_find``
-     - proved equivalent by eqy (43 partitions)
+     - equivalent (eqy, 43 partitions)
    * - M19
      - esum
      - ``il_esum.sv:102``
      - add-to-sub
      - ``unit/esum``
-     - killed, test failed
+     - killed
    * - M20
      - esum
      - ``il_esum.sv:23``
      - gt-to-ge
      - ``unit/esum``
-     - proved equivalent by eqy (69 partitions)
+     - equivalent (eqy, 75 partitions)
    * - M21
      - esum
      - ``il_esum.sv:108``
      - add-to-sub
      - ``unit/esum``
-     - killed, test failed
+     - killed
    * - M22
      - obj_sort
      - ``il_obj_sort.sv:46``
      - ne-to-eq
      - ``unit/obj_sort``
-     - killed, assertion ``eg_code`` failed
+     - killed
    * - M23
      - obj_sort
      - ``il_obj_sort_list.sv:303``
      - eq-to-ne
      - ``unit/obj_sort``
-     - killed, assertion ``objects_on_time`` failed
+     - killed
    * - M24
      - obj_sort
      - ``il_obj_sort_list.sv:179``
      - lt-to-le
      - ``unit/obj_sort``
-     - proved equivalent by eqy (167 partitions)
+     - equivalent (eqy, 167 partitions)
    * - M25
      - ro_buf
      - ``il_ro_buf_zs.sv:164``
      - sub-to-add
      - ``unit/ro_buf``
-     - killed, test failed
+     - killed
    * - M26
      - ro_buf
      - ``il_ro_buf_pipe.sv:143``
      - gt-to-ge
      - ``unit/ro_buf``
-     - proved equivalent by eqy (34 partitions)
+     - equivalent (eqy, 34 partitions)
    * - M27
      - ro_buf
      - ``il_ro_buf_zs.sv:147``
      - add-to-sub
      - ``unit/ro_buf``
-     - killed, test failed
+     - killed
    * - M28
      - mon
-     - ``il_mon.sv:156``
+     - ``il_mon.sv:158``
      - ge-to-gt
      - ``unit/mon``
-     - killed, test failed
+     - killed
    * - M29
      - mon
      - ``il_mon_hot.sv:247``
      - eq-to-ne
      - ``unit/mon``
-     - killed, test failed
+     - killed
    * - M30
      - mon
      - ``il_mon_spy.sv:86``
      - and-to-or
      - ``unit/mon``
-     - killed, assertion ``spy_consecutive`` failed
-
-The lines of M19, M20 and M21 are those of commit 9b31ccc, where the lines of
-the rows moved. ``scripts/mutants.py --passed`` with esum alone on that commit
-killed M19 and M21 by a failed test and proved M20 equivalent on 75
-partitions.
+     - killed
 
 Two rows carry a waiver. M09 adds a loop pass that reads buffer 3, which
 il_lnk_rx never selects because its buffer index runs 0, 1, 2 from reset, so
@@ -2651,8 +2643,9 @@ at ``read_buffer == 3``. M03 adds a loop pass that reads the e/γ list one past
 its last object, which synthesis leaves undefined, so its eqy proof fails on
 the frame status and payload. Verilator gives that read a random value under
 ``--x-assign unique``, so ``unit/out_fmt`` kills M03 only when the value drawn
-has its valid bit set. That is so at seed 1, which CI uses, and the waiver is
-kept because other seeds draw other values (see `Limits of the tests`_).
+has its valid bit set. The waiver in ``dv/mutants/table.tsv`` gives seeds 1 and
+4 as killing it and seeds 2, 3, 5 and 6 as not. CI uses seed 1, and the waiver
+is kept for the other seeds (see `Limits of the tests`_).
 
 Coverage
 --------
@@ -2727,112 +2720,145 @@ Cover points
 The cover points mark situations of the test plan that no check counts. They
 are written in ``dv/coverage`` and bound into the units, never placed in the
 RTL. A unit testbench that contains the unit collects its points too. The
-report gives, for each point, its hits and how many of its instances were hit.
-A point whose module is bound to nothing in the tests that ran is reported as
-not built and counts as not hit.
+report gives the number of points hit and names every point not hit. A point
+whose module is bound to nothing in the tests that ran is named as not built
+and counts as not hit.
 
 .. list-table::
    :header-rows: 1
+   :widths: 24 18 46 12
 
    * - Cover point
      - Bound into
      - Situation
+     - Result
    * - ``crossing_zero_taken``
      - ``il_ctl_slot``
      - a crossing-zero acted on at phase 0
+     - hit
    * - ``crossing_zero_ignored``
      - ``il_ctl_slot``
      - a crossing-zero ignored (not at phase 0, while draining or in the cycle
        the slot stops)
+     - hit
    * - ``restart_taken``
      - ``il_ctl_slot``
      - a ``CTRL.RESTART`` accepted while the slot runs
+     - hit
    * - ``restart_drained``
      - ``il_ctl_slot``
      - the last draining slot of a restart ends and the slot stops
+     - hit
    * - ``crossing_number_wrap``
      - ``il_ctl_slot``
      - the crossing number passes from 4095 to 0
+     - hit
    * - ``commit_at_resync``
      - ``il_ctl_commit``
      - a commit at a resync without deferral
+     - hit
    * - ``commit_deferred``
      - ``il_ctl_commit``
      - a commit request at a resync deferred because the last commit is too
        close
+     - hit
    * - ``deferred_commit_taken``
      - ``il_ctl_commit``
      - a deferred commit taken at a later slot start
+     - hit
    * - ``commit_while_stopped``
      - ``il_ctl_commit``
      - a commit while the slot is stopped
+     - hit
    * - ``link_acquire_failed``
      - ``il_lnk_rx_link``
      - the first frame after a crossing-zero fails its CRC or crossing number,
        so the link stays down
+     - hit
    * - ``link_dropped``
      - ``il_lnk_rx_link``
      - an aligned link sees a broken frame while the slot runs
+     - hit
    * - ``link_realigned``
      - ``il_lnk_rx_link``
      - a link that was aligned before aligns again at a crossing-zero
+     - hit
    * - ``link_crc_error``
      - ``il_lnk_rx_link``
      - an aligned link receives a frame with a CRC error
+     - hit
    * - ``link_crossing_mismatch``
      - ``il_lnk_rx_link``
      - an aligned link receives a frame with the wrong crossing number
+     - hit
    * - ``readout_accept``
      - ``il_ro_buf_accept``
      - an accept sampled
+     - hit
    * - ``derandomizer_drop``
      - ``il_ro_buf_accept``
      - an accept dropped because its event does not fit in the derandomizer
+     - hit
    * - ``window_error_event``
      - ``il_ro_buf_accept``
      - an event kept with a window error
+     - hit
    * - ``throttle_raised``
      - ``il_ro_buf_accept``
      - ``throttle`` high
+     - hit
    * - ``record_lost``
      - ``il_ro_buf_zs``
      - a record issued with the lost flag
+     - hit
    * - ``stream_stall``
      - ``il_ro_buf_zs``
      - ``m_axis_tvalid`` high with ``m_axis_tready`` low
+     - hit
    * - ``stream_event_end``
      - ``il_ro_buf_zs``
      - the last beat of an event transferred
+     - hit
    * - ``stream_beat_from_queue``
      - ``il_ro_buf_zs``
      - a beat sent from the output queue after a stall
+     - hit
    * - ``link_error_released``
      - ``il_mon``
      - a crossing released with a link in CRC error or crossing mismatch
+     - hit
    * - ``selfcheck_mismatch``
      - ``il_mon``
      - a self-check crossing with a plane that differs from plane 1
+     - hit
    * - ``hot_tower_update``
      - ``il_mon``
      - a map update that makes a tower hot that was not hot before
+     - hit
    * - ``spy_capture_done``
      - ``il_mon``
      - the spy buffer completes a capture
+     - hit
    * - ``injected_crossing``
      - ``il_mon``
      - a crossing with pattern injection
+     - hit
    * - ``pattern_write_refused``
      - ``il_mon``
      - a ``PATTERN`` write refused with ``pslverr``
+     - hit
    * - ``apb_wait_state``
      - ``il_l1calo``
      - an APB access phase without ``pready``
+     - hit
    * - ``apb_error``
      - ``il_l1calo``
      - an access answered with ``pslverr``
+     - hit
    * - ``irq_raised``
      - ``il_l1calo``
      - ``irq`` high
+     - hit
 
 Verilator does not check the sequence operators ``or``, ``within`` and
 ``[->N]``, so every point is a single expression, with a state register in the
@@ -2841,10 +2867,11 @@ cover module where a history is needed (``link_realigned``).
 Results
 ~~~~~~~
 
-The figures below are those of the coverage phase of ``make ci`` on commit
-87617ef (``build/coverage/report.txt``). The data came from the 88 simulation
-tests of its test phase, every one of which passed with seed 1 (``model/regs``
-has no coverage data). The target was met.
+The figures below are those of the coverage phase of the CI run named under
+`Tests`_ (``build/coverage/report.txt``). The data came from the 128
+simulation tests of its test phase, every one of which passed
+(``model/regs`` and ``model/selftest`` have no coverage data). The target was
+met.
 
 .. list-table::
    :header-rows: 1
@@ -2855,7 +2882,7 @@ has no coverage data). The target was met.
      - Branches hit
      - Branches
    * - ctl
-     - 281 of 281
+     - 283 of 283
      - 100.0%
      - 147 of 147
      - 100.0%
@@ -2865,10 +2892,10 @@ has no coverage data). The target was met.
      - 90 of 92
      - 97.8%
    * - esum
-     - 126 of 129
-     - 97.7%
-     - 47 of 47
-     - 100.0%
+     - 128 of 142
+     - 90.1%
+     - 47 of 49
+     - 95.9%
    * - jet_find
      - 140 of 146
      - 95.9%
@@ -2885,10 +2912,10 @@ has no coverage data). The target was met.
      - 125 of 126
      - 99.2%
    * - mon
-     - 429 of 429
-     - 100.0%
-     - 183 of 184
-     - 99.5%
+     - 435 of 436
+     - 99.8%
+     - 184 of 186
+     - 98.9%
    * - obj_sort
      - 248 of 254
      - 97.6%
@@ -2900,33 +2927,34 @@ has no coverage data). The target was met.
      - 67 of 67
      - 100.0%
    * - ro_buf
-     - 407 of 410
+     - 450 of 453
      - 99.3%
-     - 182 of 186
-     - 97.8%
+     - 205 of 209
+     - 98.1%
    * - twr_cal
      - 180 of 180
      - 100.0%
      - 73 of 73
      - 100.0%
    * - overall
-     - 2,543 of 2,593
-     - 98.1%
-     - 1,065 of 1,079
-     - 98.7%
+     - 2,596 of 2,658
+     - 97.7%
+     - 1,089 of 1,106
+     - 98.5%
 
 The exclusion removed 285 lines and 89 branches of the checker modules. The
-50 lines and 14 branches not hit are listed by file and line in
+62 lines and 17 branches not hit are listed by file and line in
 ``build/coverage/missed.txt``. They lie in ``il_eg_find``, ``il_esum``,
-``il_jet_find``, ``il_ram_1p``, ``il_lnk_rx``, ``il_lnk_rx_link``,
+``il_jet_find``, ``il_ram_1p``, ``il_lnk_rx``, ``il_lnk_rx_link``, ``il_mon``,
 ``il_mon_spy``, ``il_obj_sort_list``, ``il_ro_buf_load`` and
 ``il_ro_buf_regs``.
 
-All 31 cover points were hit, each in every instance (two for the unit
-points, one for those of ``il_l1calo``). The report also counts the five
-covers of the proof checkers that simulation reaches (``drop_caused``,
-``event_released``, ``throttle_caused``, ``window_error_caused`` and
-``event_with_records``), which are not coverage targets.
+All 31 cover points were hit. The merged data (``build/coverage/merged.dat``)
+shows each of them hit in every instance, two for the unit points and one for
+those of ``il_l1calo``. It also holds the five covers of the proof checkers
+that simulation reaches (``drop_caused``, ``event_released``,
+``throttle_caused``, ``window_error_caused`` and ``event_with_records``), which
+are not coverage targets. All five were hit.
 
 Limits of the tests
 -------------------
@@ -2982,9 +3010,11 @@ Simulation limits
        Elsewhere ``throttle`` is measured against a limit. It never rises in
        ``readout`` and ``readout_full_occupancy``.
    * - Accepts closer than three slots
-     - Such accepts, and therefore lost records, are made only in the five
-       ``readout_lost`` tests and ``readout_copy_start``, in the full build, with L 480 and ``always``
-       ready. The reduced build cannot lose a record, because U = 4 allows
+     - At the top level such accepts, and therefore lost records, are made
+       only in the five ``readout_lost`` tests and ``readout_copy_start``, in
+       the full build, with L 480 and ``always`` ready. ``unit/ro_buf`` makes
+       them in two of its cases, and loses records in one of them at full
+       size. The reduced build cannot lose a record, because U = 4 allows
        only W = 1, whose four rows fit in the five free cycles of a slot. At
        L 480 no window of these tests reaches a drain slot, and
        ``readout_lost_restart`` makes no accept after its new
@@ -3123,7 +3153,8 @@ Simulation limits
    * - Gate-level replay
      - ``make gate`` replays ``smoke`` only, and the clock-gate latches get no
        random start value. Its last result is on the netlist of commit
-       9653ce7, before the il_lnk_rx resets were added.
+       d1e59bb, before the later il_ctl, il_esum, il_ro_buf and il_mon
+       changes.
    * - Mutant M03
      - ``unit/out_fmt`` kills M03 only when the random value that Verilator
        gives an undefined read has its valid bit set, which is so at seed 1
@@ -3146,10 +3177,13 @@ Proof limits
        frame after the next crossing-zero. The copy assertions of the commit
        proof are unbounded only for the four fixed bits.
    * - CI depths
-     - CI runs eight bounded tasks below their full depth (see `Proof results`_
-       of the proofs). At 36 cycles ``link0``, ``link4`` and ``link8`` end
-       six cycles after the release of the first crossing at every skew,
-       before the fourth crossing reuses the buffer of the first. At 54 cycles
+     - CI runs nine bounded tasks below their full depth (see
+       `Proof results`_). These are ``ctl_commit`` ``bmc``, ``lnk_rx_align``
+       ``link0``, ``link4``, ``link8`` and ``wide4``, and ``ro_order``
+       ``bmc``, ``small``, ``records`` and ``contents``. At 36 cycles
+       ``link0``, ``link4`` and ``link8`` end six cycles after the release of
+       the first crossing at every skew, before the fourth crossing reuses
+       the buffer of the first. At 54 cycles
        ``records`` and ``contents`` end before the first record beat, so in
        CI no proof checks a record beat and the ``cover`` task only reaches
        one. The full depths are run only by ``make formal``.
