@@ -1006,6 +1006,35 @@ the day twice from its seed so that ``irq`` is checked wherever the first run
 of the model pins it down. Its readout counters are read in pairs around
 every fourth accept whose neighbouring slots are free, one read completing by
 t(s) and the other from t(s) + 5.
+   * - ``link_realign``
+     - seven links with one fault each around crossing-zeros: a stray header
+       word before the crossing-zero frame of a down link (with a gap and
+       right before the header), a crossing-zero frame missing a payload word,
+       an aligned link whose frames move later at a crossing-zero, one that
+       goes silent and returns earlier at a crossing-zero, a front end that
+       misses a crossing-zero for 10 crossings, ``link_sof`` on a payload word
+     - the bad flags of every frame, ``LINK_STATUS``, the three link
+       counters and ``IRQ_STATUS.LINK_ERROR``, and the status and skew the
+       case means every link to have in every crossing
+     - failed, listed in ``dv/known_failures.txt``
+   * - ``eg_retune``
+     - 20 e/γ menu commits under traffic (class thresholds and modes, quiet
+       bound, band edges, ratio cuts, plane enables, self-check, geometry
+       mask, EM row factors), 8 of them deferred with a second resync while
+       deferred, a refused shadow write with every commit
+     - every frame exact, with every crossing within six of a menu change
+       chosen so that its objects or region codes differ under the other
+       menu, and ``EG_RATE``, the self-check registers and the commit
+       counters at the end
+     - passed
+   * - ``monitor_hot_links``
+     - every core tower active, CRC errors, crossing mismatches, a drop, a
+       mask and an unmask on the link of the first core tower, one fault kind
+       per window of 8 crossings at a threshold of 6
+     - ``HOT_MAP`` in every window, ``OCCUPANCY``, ``IRQ_STATUS.HOT_TOWER``
+       and the link registers, with the towers of a bad or masked link never
+       active
+     - passed
 
 Reduced build
 ~~~~~~~~~~~~~
@@ -1149,13 +1178,19 @@ written with ``--geometry reduced``.
        ``meet_readout_counts`` filled by 16 window errors
      - as in the full build
      - passed
+   * - ``link_realign``, ``eg_retune``, ``monitor_hot_links``
+     - the full-build cases at reduced size
+     - as in the full build
+     - ``link_realign`` failed, listed in ``dv/known_failures.txt``, the
+       others passed
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
 
 Every folder of ``dv/unit`` holds one testbench (id ``unit/<unit>``). Where a
 ``tb_reduced.f`` lies beside it, it builds the same testbench at reduced size
-(id ``unit/<unit>_reduced``). Each testbench carries its own reference, written
+(id ``unit/<unit>_reduced``), and ``tb_layout.f`` of il_ro_buf builds it at
+its layout size (``unit/ro_buf_layout``). Each testbench carries its own reference, written
 from the specification, and binds the unit's checker modules.
 
 .. list-table::
@@ -1262,6 +1297,12 @@ from the specification, and binds the unit's checker modules.
      - passed
    * - ``unit/ro_buf_reduced``
      - the same cases at reduced size
+     - as ``unit/ro_buf``
+     - passed
+   * - ``unit/ro_buf_layout``
+     - the same cases at the size of ``make pnr BLOCK=il_ro_buf``
+       (``ROWS=6 COLS=6 HALO=1 PIPE_DEPTH=512 DERAND_EVENTS=16``), where
+       every pipeline row is one word of four towers
      - as ``unit/ro_buf``
      - passed
    * - ``unit/twr_cal``
