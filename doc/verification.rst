@@ -356,9 +356,15 @@ Ports
      - from the second cycle after reset
 
 An access waiting more than 1,000 cycles for ``pready`` is abandoned and
-fails the test. An access in flight when a reset starts is abandoned and
-counted, without a check. ``pprot`` steps through its eight values from one
-access to the next, because the chip ignores it.
+fails the test. Every completed access is checked against the wait states
+given for its address, none for a control or shadow register, one to seven in
+the readout and monitoring ranges and two to seven for a read of ``SPY_DATA``
+or ``PATTERN``, with an access held through a reset counted from the first
+cycle after it, and the ``apb`` report line gives the number checked and the
+number of accesses to other addresses, which have no bound. An access in
+flight when a reset starts is abandoned and counted, without a check.
+``pprot`` steps through its eight values from one access to the next, because
+the chip ignores it.
 
 The sink drives ``m_axis_tready`` with one of three patterns: ``always``,
 ``random`` (a xorshift generator with a fixed seed, ready half of the time)

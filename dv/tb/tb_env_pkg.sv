@@ -6,6 +6,39 @@ package tb_env_pkg;
   localparam int unsigned OBJ_RING = 128;
   localparam int unsigned HEADER_SEARCH = 27;
   localparam int unsigned APB_TIMEOUT = 1000;
+
+  // wait states of a completed access
+  localparam int unsigned CONTROL_WAITS = 0;
+  localparam int unsigned RANGE_WAITS_MIN = 1;
+  localparam int unsigned RANGE_WAITS_MAX = 7;
+  localparam int unsigned BUFFER_READ_WAITS_MIN = 2;
+
+  // ranges with wait states
+  localparam int unsigned MONITOR_FIRST = 'h1000;
+  localparam int unsigned MONITOR_LAST = 'h7FFF;
+  localparam int unsigned READOUT_FIRST = 'h8000;
+  localparam int unsigned READOUT_LAST = 'h80FF;
+  localparam int unsigned SPY_DATA_BASE = 'h2000;
+  localparam int unsigned SPY_DATA_WORDS = 16 * 9 * 4;
+  localparam int unsigned PATTERN_BASE = 'h4000;
+  localparam int unsigned PATTERN_LINK_STRIDE = 36;
+  localparam int unsigned PATTERN_WORDS = 8;
+
+  // control and shadow registers, first and last word of each run
+  localparam int unsigned CONTROL_RUNS = 8;
+  localparam int unsigned CONTROL_FIRST[CONTROL_RUNS] = '{
+      'h0000,  // ID to SCRATCH
+      'h0100,  // CLASS_CFG, QUIET_BOUND
+      'h0120,  // BAND_EDGE
+      'h0140,  // RATIO_CUT
+      'h0160,  // PLANE_CTRL to LINK_MASK
+      'h0180,  // GEOM_MASK
+      'h0200,  // ROW_FACTOR
+      'h0280  // COL_FACTOR
+  };
+  localparam int unsigned CONTROL_LAST[CONTROL_RUNS] = '{
+      'h002C, 'h0118, 'h0130, 'h0154, 'h0174, 'h0190, 'h025C, 'h02BC
+  };
   localparam int unsigned BLOCKING_ACCESS_CYCLES = 64;
   localparam longint unsigned WATCHDOG_MARGIN = 10_000;
 
@@ -145,6 +178,14 @@ package tb_env_pkg;
     endfunction
   endclass
 
+  typedef enum int {
+    RANGE_CONTROL,
+    RANGE_MONITOR,
+    RANGE_READOUT,
+    RANGE_BUFFER_READ,
+    RANGE_UNBOUNDED
+  } access_range_e;
+
   class tb_apb_master;
     typedef enum int {
       APB_IDLE,
@@ -168,6 +209,8 @@ package tb_env_pkg;
     logic [2:0] prot;
     tb_case stim;
     int key_waits[int];
+    int bounded[RANGE_UNBOUNDED];
+    int unbounded;
 
     function new(virtual tb_l1calo_if vif, tb_log log);
       this.vif = vif;
@@ -187,22 +230,60 @@ package tb_env_pkg;
       return state == APB_SETUP && queue.size() == 0;
     endfunction
 
-    // control and shadow registers complete without wait states
-    static function bit zero_wait(logic [APB_ADDR_W-1:0] addr);
-      int unsigned word = int'(addr) & ~3;
-      if (word <= int'(REG_SCRATCH)) return 1;
-      if (word >= int'(REG_CLASS_BASE) && word < int'(REG_CLASS_BASE) + 4 * CLASS_CODES) return 1;
-      if (word == int'(REG_QUIET_BOUND)) return 1;
-      if (word >= int'(REG_BAND_EDGE_BASE) && word < int'(REG_BAND_EDGE_BASE) + 4 * BAND_EDGES)
-        return 1;
-      if (word >= int'(REG_RATIO_CUT_BASE) && word < int'(REG_RATIO_CUT_BASE) + 4 * BANDS) return 1;
-      if (word >= int'(REG_PLANE_CTRL) && word <= int'(REG_LINK_MASK_BASE) + 4) return 1;
-      if (word >= int'(REG_GEOM_MASK_BASE) && word < int'(REG_GEOM_MASK_BASE) + 4 * 5) return 1;
-      if (word >= int'(REG_ROW_FACTOR_BASE) && word < int'(REG_ROW_FACTOR_BASE) + 4 * FULL_ROWS)
-        return 1;
-      if (word >= int'(REG_COL_FACTOR_BASE) && word < int'(REG_COL_FACTOR_BASE) + 4 * FULL_CORE)
-        return 1;
-      return 0;
+    function access_range_e range_of(access_t access);
+      int unsigned word = int'(access.addr) & ~3;
+      int unsigned pattern = (word - PATTERN_BASE) / 4;
+      for (int run = 0; run < CONTROL_RUNS; run++) begin
+        if (word >= CONTROL_FIRST[run] && word <= CONTROL_LAST[run]) return RANGE_CONTROL;
+      end
+      if (!access.write && word >= SPY_DATA_BASE && word < SPY_DATA_BASE + 4 * SPY_DATA_WORDS)
+        return RANGE_BUFFER_READ;
+      // pattern words of links the build lacks are unmapped
+      if (!access.write && word >= PATTERN_BASE && pattern < PATTERN_WORDS * PATTERN_LINK_STRIDE
+          && pattern % PATTERN_LINK_STRIDE < stim.link_count)
+        return RANGE_BUFFER_READ;
+      if (word >= MONITOR_FIRST && word <= MONITOR_LAST) return RANGE_MONITOR;
+      if (word >= READOUT_FIRST && word <= READOUT_LAST) return RANGE_READOUT;
+      return RANGE_UNBOUNDED;
+    endfunction
+
+    static function string range_name(access_range_e range);
+      case (range)
+        RANGE_CONTROL: return "control register";
+        RANGE_MONITOR: return "monitoring range";
+        RANGE_READOUT: return "readout range";
+        RANGE_BUFFER_READ: return "SPY_DATA or PATTERN read";
+        default: return "unbounded";
+      endcase
+    endfunction
+
+    function int checked();
+      int sum = 0;
+      foreach (bounded[range]) sum += bounded[range];
+      return sum;
+    endfunction
+
+    function void check_waits(longint unsigned cycle);
+      access_range_e range = range_of(current);
+      int low = int'(RANGE_WAITS_MIN);
+      int high = int'(RANGE_WAITS_MAX);
+      case (range)
+        RANGE_CONTROL: begin
+          low  = int'(CONTROL_WAITS);
+          high = int'(CONTROL_WAITS);
+        end
+        RANGE_BUFFER_READ: low = int'(BUFFER_READ_WAITS_MIN);
+        RANGE_UNBOUNDED: begin
+          unbounded++;
+          return;
+        end
+        default: ;
+      endcase
+      bounded[range]++;
+      if (waits < low || waits > high) begin
+        log.error("apb", $sformatf("%s: %s access took %0d wait states, bounds %0d to %0d",
+                                   name(cycle), range_name(range), waits, low, high));
+      end
     endfunction
 
     function void drive_idle();
@@ -223,7 +304,11 @@ package tb_env_pkg;
         vif.penable = 1'b1;
         return;
       end
-      if (reset && current.held && state == APB_ACCESS) return;
+      if (reset && current.held && state == APB_ACCESS) begin
+        waits = 0;
+        held_setup = 1'b1;
+        return;
+      end
       if (reset) begin
         if (state != APB_IDLE) begin
           aborted++;
@@ -285,9 +370,6 @@ package tb_env_pkg;
         return;
       end
       if (vif.pready !== 1'b1) begin
-        if (waits == 0 && zero_wait(current.addr)) begin
-          log.error("apb", $sformatf("%s: pready low in the first access cycle", name(cycle)));
-        end
         waits++;
         if (waits > APB_TIMEOUT) begin
           log.error("apb", $sformatf("%s: no pready after %0d cycles", name(cycle), APB_TIMEOUT));
@@ -326,6 +408,7 @@ package tb_env_pkg;
                   current.data_mask, vif.prdata));
       end
       if (current.write && !current.check_error && vif.pslverr === 1'b1) refused_writes++;
+      check_waits(cycle);
       if (waits > max_waits) max_waits = waits;
       completed++;
       state = APB_IDLE;
@@ -1443,7 +1526,7 @@ package tb_env_pkg;
               "%0d frames on link 0, %0d errors", monitors[0].frames, log.total("object crc")),
               "object crc");
       section("apb", log.total("apb") + (apb.idle() ? 0 : 1), $sformatf(
-              "%0d accesses, %0d errors, %0d left, %0d aborted by reset, max %0d wait states, %0d blocking writes answered with pslverr, %0d checked by the wait states of a key",
+              "%0d accesses, %0d errors, %0d left, %0d aborted by reset, max %0d wait states, %0d blocking writes answered with pslverr, %0d checked by the wait states of a key, %0d wait-state bounds checked (%0d control, %0d monitoring, %0d readout, %0d SPY_DATA or PATTERN reads), %0d without a bound",
               apb.completed,
               log.total(
                   "apb"
@@ -1452,7 +1535,13 @@ package tb_env_pkg;
               apb.aborted,
               apb.max_waits,
               apb.refused_writes,
-              apb.keyed
+              apb.keyed,
+              apb.checked(),
+              apb.bounded[RANGE_CONTROL],
+              apb.bounded[RANGE_MONITOR],
+              apb.bounded[RANGE_READOUT],
+              apb.bounded[RANGE_BUFFER_READ],
+              apb.unbounded
               ), "apb");
       section("apb idle", log.total("apb idle"), $sformatf("%0d errors", log.total("apb idle")),
               "apb idle");
