@@ -1041,6 +1041,15 @@ t(s) and the other from t(s) + 5.
        and the link registers, with the towers of a bad or masked link never
        active
      - passed
+   * - ``monitor_spy_down``
+     - the spy buffer armed on the first link error over input links 34, 35,
+       0 and 1, links 35 and 1 taken down by a lost header and a lost payload
+       word and later carrying a CRC error and a crossing mismatch while down,
+       then a CRC error on link 0
+     - no capture while only down links are bad, every ``SPY_DATA`` word of
+       the capture that follows the CRC error, ``SPY_CTRL``, ``SPY_STATUS``,
+       ``IRQ_STATUS.SPY_DONE``, ``irq`` and the link counters
+     - passed
 
 Reduced build
 ~~~~~~~~~~~~~
@@ -1189,6 +1198,10 @@ written with ``--geometry reduced``.
      - as in the full build
      - ``link_realign`` failed, listed in ``dv/known_failures.txt``, the
        others passed
+   * - ``monitor_spy_down``
+     - the full-build case at reduced size, over input links 6, 7, 0 and 1
+     - as in the full build
+     - passed
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~

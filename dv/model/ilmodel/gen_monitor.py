@@ -454,6 +454,71 @@ def monitor_spy():
     return done(case)
 
 
+@test
+def monitor_spy_down():
+    gen = helpers()
+    case = new_case("monitor_spy_down", 157)
+    rng = case.rng
+    case.start(gen.menu_settings(rng))
+    case.stim.write(regs.IRQ_ENABLE, regs.IRQ_SPY_DONE)
+    base = geo.LINKS - 2
+    header_lost, word_lost, crc_link = geo.LINKS - 1, 1, 0
+    control = spy_control(2, 1, base)
+    case.notes.append(f"armed on the first link error, input links from {base}, SPY_CTRL "
+                      f"{control:04x}. Link {header_lost} loses a header and link {word_lost} a "
+                      f"payload word, both stay down and later carry a CRC error and a crossing "
+                      f"mismatch, then link {crc_link} has a CRC error and triggers the capture")
+    case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
+    case.slot(gen.moderate(rng), fc=1, comment="crossing-zero")
+    for _ in range(5):
+        case.slot(gen.moderate(rng))
+    slot = case.slot(gen.moderate(rng), comment="arm")
+    case.apb_write(slot, 0, mon.SPY_CTRL, control, err=0)
+
+    def edit(link, field, value):
+        return lambda slot: setattr(case.frame(slot, link), field, value)
+
+    def mismatch(link):
+        def edit(slot):
+            frame = case.frame(slot, link)
+            frame.bcid ^= 0x020
+        return edit
+
+    # the two broken frames and the errors on the down links must not trigger
+    faults = {
+        3: edit(header_lost, "gaps", (0,)),
+        6: edit(word_lost, "gaps", (4,)),
+        9: edit(header_lost, "crcxor", 0x0810),
+        12: mismatch(word_lost),
+        24: edit(crc_link, "crcxor", 0x0480),
+        30: edit(crc_link, "crcxor", 0x1001),
+    }
+    polls = [mon.SPY_STATUS, mon.link_status(header_lost), mon.SPY_CTRL,
+             mon.link_status(word_lost)]
+    for number in range(52):
+        slot = case.slot(gen.moderate(rng))
+        if number in faults:
+            faults[number](slot)
+        if number % 2:
+            case.apb_read(slot, 0, polls[number // 2 % len(polls)])
+        elif number % 6 == 4:
+            case.apb_read(slot, 0, mon.SPY_DATA + 4 * int(rng.integers(0, mon.SPY_WORDS)))
+        if number in (22, 50):
+            mon.check_irq(slot, 8)
+    slot = case.slot(gen.moderate(rng))
+    case.apb_read(slot, 2, regs.IRQ_STATUS)
+    case.apb_write(slot, 5, regs.IRQ_STATUS, regs.IRQ_SPY_DONE, err=0)
+    slot = case.slot(gen.moderate(rng))
+    mon.check_irq(slot, 4)
+    stop(case, gen.moderate(rng))
+    read_all(case, [mon.SPY_CTRL, mon.SPY_STATUS, regs.IRQ_STATUS])
+    for link in (header_lost, word_lost, crc_link):
+        read_all(case, link_registers(link))
+    read_all(case, [mon.SPY_DATA + 4 * index for index in range(mon.SPY_WORDS)])
+    case.stim.end(24)
+    return done(case)
+
+
 # pattern injection
 
 def random_pattern(rng):
