@@ -356,9 +356,15 @@ Ports
      - from the second cycle after reset
 
 An access waiting more than 1,000 cycles for ``pready`` is abandoned and
-fails the test. An access in flight when a reset starts is abandoned and
-counted, without a check. ``pprot`` steps through its eight values from one
-access to the next, because the chip ignores it.
+fails the test. Every completed access is checked against the wait states
+given for its address, none for a control or shadow register, one to seven in
+the readout and monitoring ranges and two to seven for a read of ``SPY_DATA``
+or ``PATTERN``, with an access held through a reset counted from the first
+cycle after it, and the ``apb`` report line gives the number checked and the
+number of accesses to other addresses, which have no bound. An access in
+flight when a reset starts is abandoned and counted, without a check.
+``pprot`` steps through its eight values from one access to the next, because
+the chip ignores it.
 
 The sink drives ``m_axis_tready`` with one of three patterns: ``always``,
 ``random`` (a xorshift generator with a fixed seed, ready half of the time)
@@ -1035,6 +1041,15 @@ t(s) and the other from t(s) + 5.
        and the link registers, with the towers of a bad or masked link never
        active
      - passed
+   * - ``monitor_spy_down``
+     - the spy buffer armed on the first link error over input links 34, 35,
+       0 and 1, links 35 and 1 taken down by a lost header and a lost payload
+       word and later carrying a CRC error and a crossing mismatch while down,
+       then a CRC error on link 0
+     - no capture while only down links are bad, every ``SPY_DATA`` word of
+       the capture that follows the CRC error, ``SPY_CTRL``, ``SPY_STATUS``,
+       ``IRQ_STATUS.SPY_DONE``, ``irq`` and the link counters
+     - passed
 
 Reduced build
 ~~~~~~~~~~~~~
@@ -1183,6 +1198,10 @@ written with ``--geometry reduced``.
      - as in the full build
      - ``link_realign`` failed, listed in ``dv/known_failures.txt``, the
        others passed
+   * - ``monitor_spy_down``
+     - the full-build case at reduced size, over input links 6, 7, 0 and 1
+     - as in the full build
+     - passed
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
