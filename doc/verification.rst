@@ -995,23 +995,6 @@ Top-level tests
        crossings
      - every frame exact, latency 54
      - passed
-
-Every readout test reads ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``,
-``RO_WINDOW_ERROR_COUNT``, ``RO_WATERMARK`` and ``IRQ_STATUS`` at the end.
-``readout`` and ``readout_full_occupancy`` run 10,000 crossings in ``make
-test`` and ``make ci``. ``READOUT_CROSSINGS`` in the environment of the
-generator sets their length, and ``make readout-full`` runs both with 100,000
-crossings in ``build/readout_full`` with a run time limit of two hours.
-
-The monitoring tests compare every register read that the model pins down.
-The model writes ``x`` for a read that may complete while its register
-changes, and the case notes give the number of reads checked and left
-unchecked. The soak generator (``dv/model/ilmodel/gen_soak.py``) lays out the
-slot blocks of a day first and then books the accesses into them, and builds
-the day twice from its seed so that ``irq`` is checked wherever the first run
-of the model pins it down. Its readout counters are read in pairs around
-every fourth accept whose neighbouring slots are free, one read completing by
-t(s) and the other from t(s) + 5.
    * - ``link_realign``
      - seven links with one fault each around crossing-zeros: a stray header
        word before the crossing-zero frame of a down link (with a gap and
@@ -1050,6 +1033,23 @@ t(s) and the other from t(s) + 5.
        the capture that follows the CRC error, ``SPY_CTRL``, ``SPY_STATUS``,
        ``IRQ_STATUS.SPY_DONE``, ``irq`` and the link counters
      - passed
+
+Every readout test reads ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``,
+``RO_WINDOW_ERROR_COUNT``, ``RO_WATERMARK`` and ``IRQ_STATUS`` at the end.
+``readout`` and ``readout_full_occupancy`` run 10,000 crossings in ``make
+test`` and ``make ci``. ``READOUT_CROSSINGS`` in the environment of the
+generator sets their length, and ``make readout-full`` runs both with 100,000
+crossings in ``build/readout_full`` with a run time limit of two hours.
+
+The monitoring tests compare every register read that the model pins down.
+The model writes ``x`` for a read that may complete while its register
+changes, and the case notes give the number of reads checked and left
+unchecked. The soak generator (``dv/model/ilmodel/gen_soak.py``) lays out the
+slot blocks of a day first and then books the accesses into them, and builds
+the day twice from its seed so that ``irq`` is checked wherever the first run
+of the model pins it down. Its readout counters are read in pairs around
+every fourth accept whose neighbouring slots are free, one read completing by
+t(s) and the other from t(s) + 5.
 
 Reduced build
 ~~~~~~~~~~~~~
