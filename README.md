@@ -134,7 +134,7 @@ Slack is in ps, at the WC and BC corners.
 | il_ro_buf | `ROWS=6 COLS=6 HALO=1 PIPE_DEPTH=512 DERAND_EVENTS=16`, 11 SRAM macros | 41,551 | 240 | 63.3% | 42,210 of 42,210 | 0 | +162.1 / +919.5 | +49.5 / +14.3 | 58 min | 18.6 GB, 2 and 4 | 47771ec |
 | il_out_fmt | full | 26,344 | 151 | 19.2% | 27,065 of 27,065 | 0 | +400.0 / +1,045.2 | +56.3 / +41.7 | 27 min | 10.1 GB, 3 | a1db88a |
 | il_jet_find | full | 21,077 | 156 | 13.0% | 22,042 of 22,042 | 0 | +310.4 / +1,008.2 | +88.1 / +46.5 | 18 min | 10.0 GB, 3 | 026782e |
-| il_eg_find | full | | 157 | | | | | | | | global routing on 999786f without overflow, detailed routing not finished |
+| il_eg_find | full, density 0.35 | 48,104 | 157 | 26.7% | 48,994 of 48,994 | 0 | +223.2 / +988.2 | +38.2 / +1.2 | 46 min | 16.8 GB, 2 and 3 | 999786f, RTL as f866d92 |
 | il_obj_sort | full | 44,800 | 123 | 40.4% | 45,152 of 45,152 | 0 | +255.7 / +1,038.8 | +89.8 / +34.6 | 39 min | 13.3 GB, 2 and 3 | 47771ec |
 | il_lnk_rx | `ROWS=6 COLS=6` | 15,500 | 169 | 8.9% | 16,114 of 16,114 | 0 | +247.6 / +421.3 | +77.2 / +20.1 | 15 min | 12.2 GB, 3 and 4 | 026782e |
 | il_mon | `ROWS=6 COLS=6 HALO=2 PLANES=2` | | | | | | | | | | global routing only, on 1330552 |
