@@ -375,9 +375,10 @@ in one of its payload cycles. A header with ``link_sof`` high at any other phase
 window contains that cycle, and when it falls between frames it breaks the
 frame of the next crossing. A broken frame takes the link down: that crossing
 and every later crossing report the link down until it aligns again. A
-crossing-zero does not change the skew of a link that is aligned, and a link
-that is aligned when the slot of a crossing-zero begins does not align in that
-slot, even when a frame breaks in it.
+crossing-zero does not change the skew of a link that is aligned. When the
+frame of the crossing-zero's own crossing is broken, the link is down from that
+crossing and does not align in that slot. A link taken down by the frame of the
+crossing before may align on the first header of the slot.
 
 The status of link L for crossing N is decided by its own frame, in this order
 of precedence:
