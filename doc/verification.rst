@@ -2472,19 +2472,19 @@ survived with its waiver.
      - killed, test failed
    * - M07
      - lnk_rx
-     - ``il_lnk_rx_link.sv:155``
+     - ``il_lnk_rx_link.sv:157``
      - or-to-and
      - ``unit/lnk_rx``
      - killed, test failed
    * - M08
      - lnk_rx
-     - ``il_lnk_rx_link.sv:151``
+     - ``il_lnk_rx_link.sv:153``
      - drop-not
      - ``unit/lnk_rx``
      - killed, test failed
    * - M09
      - lnk_rx
-     - ``il_lnk_rx_link.sv:343``
+     - ``il_lnk_rx_link.sv:356``
      - lt-to-le
      - ``unit/lnk_rx``
      - survived, eqy fails, waived

@@ -49,8 +49,6 @@ module il_lnk_rx
     return (buffer == '0) ? BUFFER_W'(BUFFERS - 1) : buffer - BUFFER_W'(1);
   endfunction
 
-  logic crossing_zero_held;
-  logic crossing_zero_now;
   logic [BUFFER_W-1:0] buffer_held;
   logic [BUFFER_W-1:0] buffer_now;
   logic [BUFFER_W-1:0] buffer_last;
@@ -88,17 +86,6 @@ module il_lnk_rx
   logic [COLUMNS_PER_WORD-1:0][ROWS-1:0][TOWER_CODE_W-1:0] column_code;
   logic [COLUMNS_PER_WORD-1:0][ROWS-1:0] column_nonzero;
   logic [COLUMNS_PER_WORD-1:0][FLAG_GROUPS-1:0] flag_load;
-
-  // crossing-zero of the current slot
-  assign crossing_zero_now = slot.slot_start ? slot.crossing_zero : crossing_zero_held;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      crossing_zero_held <= 1'b0;
-    end else begin
-      crossing_zero_held <= crossing_zero_now;
-    end
-  end
 
   // the buffer index counts slots and ignores the crossing number, because a crossing-zero
   // or the wrap from 4095 to 0 would otherwise put two live crossings in one buffer.
@@ -156,7 +143,7 @@ module il_lnk_rx
         .running       (slot.running),
         .slot_start    (slot.slot_start),
         .phase         (slot.phase),
-        .crossing_zero (crossing_zero_now),
+        .crossing_zero (slot.crossing_zero),
         .bcid          (slot.tag.bcid),
         .masked        (write_mask[link]),
         .masked_next   (write_mask_next[link]),

@@ -80,6 +80,8 @@ module il_lnk_rx_link
   logic payload_seen;
   logic at_header;
   logic in_payload;
+  logic acquire_window;
+  logic acquire_open;
   logic acquire_start;
   logic header_accept;
   logic payload_accept;
@@ -151,13 +153,26 @@ module il_lnk_rx_link
   assign payload_seen = valid && !sof;
   assign at_header = running && state == STATE_ALIGNED && position == '0;
   assign in_payload = running && state != STATE_DOWN && position != '0;
-  assign acquire_start = running && state == STATE_DOWN && crossing_zero && header_seen && !masked;
+  assign acquire_start = running && acquire_window && header_seen && !masked && !at_header;
   assign header_accept = acquire_start || (at_header && header_seen && !masked);
   assign payload_accept = in_payload && payload_seen;
   assign last_word = payload_accept && position == LAST_POSITION;
 
   // a masked crossing takes the link down at its header position like a broken frame
   assign frame_break = (at_header && !(header_seen && !masked)) || (in_payload && !payload_seen);
+
+  // acquisition window of a crossing-zero slot
+  // A header that breaks the frame of the slot before is the first header of the
+  // slot as well, so it can start an acquisition.
+  assign acquire_window = slot_start ? crossing_zero : acquire_open;
+
+  always_ff @(posedge clk) begin
+    if (rst || !running) begin
+      acquire_open <= 1'b0;
+    end else begin
+      acquire_open <= acquire_window && !at_header && !acquire_start;
+    end
+  end
 
   // crc check
   // The register holds the payload part of the crc only, which stays zero over
@@ -170,13 +185,11 @@ module il_lnk_rx_link
   always_ff @(posedge clk) begin
     if (rst || !running) begin
       state <= STATE_DOWN;
+    end else if (acquire_start) begin
+      state <= STATE_ACQUIRE;
     end else begin
       unique case (state)
-        STATE_DOWN: begin
-          if (acquire_start) begin
-            state <= STATE_ACQUIRE;
-          end
-        end
+        STATE_DOWN: ;
         STATE_ACQUIRE: begin
           if (frame_break) begin
             state <= STATE_DOWN;

@@ -428,7 +428,7 @@ module tb_lnk_rx
           running   = 1'b0;
           draining  = 1'b0;
           stop_next = 1'b0;
-          model.stop(cycle);
+          model.stop();
         end else begin
           open_slot(upcoming);
           upcoming = plan_after(current);
@@ -1000,6 +1000,36 @@ module tb_lnk_rx
     expect_aligned(link_b, 1, "second alignment");
     expect_aligned(link_c, 6, "second alignment");
     expect_aligned(0, 8, "second alignment");
+
+    $display("first header of a crossing-zero slot, frames moved at a crossing-zero");
+    link_skew[link_a] = 5;
+    link_skew[link_b] = 2;
+    link_skew[link_c] = MAX_SKEW;
+    link_on[link_a] = 1'b0;
+    crossing_zero_plan[slot_number+3] = 1'b1;
+    wait_slots(6);
+    expect_down(link_a, "silent");
+    expect_aligned(link_b, 2, "moved later, set-up");
+    expect_aligned(link_c, MAX_SKEW, "moved earlier, set-up");
+
+    // The frames of the slot after next are placed when the next slot opens, so the
+    // changes below take effect at the crossing-zero. The stray header word of link_a
+    // comes at phase 2 of that slot, two idle cycles before its frame. The frames of
+    // link_c move into the payload of its last skew-8 frame.
+    link_on[link_a] = 1'b1;
+    link_skew[link_b] = 6;
+    link_skew[link_c] = 3;
+    crossing_zero_plan[slot_number+2] = 1'b1;
+    place(link_a, current.start + 2 * SLOT_CYCLES + 2, 1'b1, 1'b1, '0);
+    wait_slots(6);
+    expect_down(link_a, "stray header word before the crossing-zero frame");
+    expect_down(link_b, "frames moved later at a crossing-zero");
+    expect_aligned(link_c, 3, "frames moved earlier at a crossing-zero");
+    crossing_zero_plan[slot_number+3] = 1'b1;
+    wait_slots(6);
+    expect_aligned(link_a, 5, "stray header word, next crossing-zero");
+    expect_aligned(link_b, 6, "moved later, next crossing-zero");
+    expect_aligned(link_c, 3, "moved earlier, next crossing-zero");
 
     $display("odd orbit lengths");
     set_skews(3);

@@ -74,7 +74,6 @@ package tb_lnk_rx_pkg;
     bit [WORD_W-1:0] data_history[];
     bit aligned[];
     int skew[];
-    int down_since[];
     int acquired[SKEWS];
 
     function new(int link_count);
@@ -84,7 +83,6 @@ package tb_lnk_rx_pkg;
       data_history = new[links * HISTORY];
       aligned = new[links];
       skew = new[links];
-      down_since = new[links];
       reset();
     endfunction
 
@@ -93,16 +91,14 @@ package tb_lnk_rx_pkg;
       for (int link = 0; link < links; link++) begin
         aligned[link] = 0;
         skew[link] = 0;
-        down_since[link] = -1;
       end
     endfunction
 
-    // the slot stopped: every link is down from this port cycle
-    function void stop(int cycle);
+    // the slot stopped: every link is down
+    function void stop();
       /* verilator unroll_disable */
       for (int link = 0; link < links; link++) begin
         aligned[link] = 0;
-        down_since[link] = cycle;
       end
     endfunction
 
@@ -173,67 +169,45 @@ package tb_lnk_rx_pkg;
         if (crossing.mask[link]) begin
           crossing.status[link] = LINK_MASKED;
           aligned[link] = 0;
-          if (down_since[link] < start + SLOT_CYCLES - 1) begin
-            down_since[link] = start + SLOT_CYCLES - 1;
-          end
-        end else begin
-          // an aligned link keeps its skew, a crossing-zero does not move it
-          int from = start;
-          if (aligned[link]) begin
-            int header = start + skew[link];
-            int broken = first_break(link, header);
-            if (broken < 0) begin
-              read_payload(link, header, crossing);
-              if (!crc_correct(link, header)) begin
-                crossing.status[link] = LINK_CRC_ERR;
-              end else if (header_bcid(link, header) != crossing.tag.bcid) begin
-                crossing.status[link] = LINK_BCID_ERR;
-              end else begin
-                crossing.status[link] = LINK_GOOD;
-              end
-              crossing.skew[link] = skew[link];
-              continue;
+        end else if (aligned[link]) begin
+          // an aligned link keeps its skew, and a broken frame leaves it down until the next
+          // crossing-zero, even when this crossing is one
+          int header = start + skew[link];
+          if (first_break(link, header) < 0) begin
+            read_payload(link, header, crossing);
+            if (!crc_correct(link, header)) begin
+              crossing.status[link] = LINK_CRC_ERR;
+            end else if (header_bcid(link, header) != crossing.tag.bcid) begin
+              crossing.status[link] = LINK_BCID_ERR;
+            end else begin
+              crossing.status[link] = LINK_GOOD;
             end
+            crossing.skew[link] = skew[link];
+          end else begin
             aligned[link] = 0;
-            down_since[link] = header + broken;
           end
-
-          // a down link tries every header it sees while down in the slot of the crossing-zero
-          if (crossing.crossing_zero) begin
-            if (down_since[link] + 1 > from) begin
-              from = down_since[link] + 1;
-            end
-            while (from <= start + SLOT_CYCLES - 1) begin
-              int header = -1;
-              int broken;
-              /* verilator unroll_disable */
-              for (int cycle = from; cycle <= start + SLOT_CYCLES - 1; cycle++) begin
-                if (valid_at(link, cycle) && sof_at(link, cycle)) begin
-                  header = cycle;
-                  break;
-                end
-              end
-              if (header < 0) begin
-                break;
-              end
-              broken = first_break(link, header);
-              if (broken >= 0) begin
-                down_since[link] = header + broken;
-                from = header + broken + 1;
-                continue;
-              end
-              if (crc_correct(link, header) && header_bcid(link, header) == '0) begin
-                aligned[link] = 1;
-                skew[link] = header - start;
-                acquired[skew[link]]++;
-                read_payload(link, header, crossing);
-                crossing.status[link] = LINK_GOOD;
-                crossing.skew[link]   = skew[link];
-              end else begin
-                down_since[link] = header + PAYLOAD_WORDS;
-              end
+        end else if (crossing.crossing_zero) begin
+          // a down link tries only the first header of the slot, even one inside the frame
+          // of the crossing before
+          int header = -1;
+          bit passes = 0;
+          /* verilator unroll_disable */
+          for (int cycle = start; cycle < start + SLOT_CYCLES; cycle++) begin
+            if (valid_at(link, cycle) && sof_at(link, cycle)) begin
+              header = cycle;
               break;
             end
+          end
+          if (header >= 0 && first_break(link, header) < 0) begin
+            passes = crc_correct(link, header) && header_bcid(link, header) == '0;
+          end
+          if (passes) begin
+            aligned[link] = 1;
+            skew[link] = header - start;
+            acquired[skew[link]]++;
+            read_payload(link, header, crossing);
+            crossing.status[link] = LINK_GOOD;
+            crossing.skew[link]   = skew[link];
           end
         end
       end
