@@ -15,12 +15,24 @@ the receiver sees every word one cycle after the port. A header word goes to the
 header registers (crossing number and CRC) and a payload word to the input word,
 so the input word keeps the last payload word while a header passes. Its state
 is down, acquiring or aligned, with a frame position of 0 for the header and 1
-to 8 for the payload words. A down link starts to acquire on a header in a
-crossing-zero slot when it is not masked. The acquiring frame is taken as good,
-and the link becomes aligned, only if its CRC matches and its header carries the
-crossing number of the slot. An aligned link expects a header at position 0 and
+to 8 for the payload words. An aligned link expects a header at position 0 and
 payload words after it, and a missing or misplaced word, or a masked crossing at
 the header position, takes it down.
+
+A link acquires on the first header of a crossing-zero slot when it is not
+masked and not aligned for the crossing of that slot. The acquiring frame is
+taken as good, and the link becomes aligned, only if its CRC matches and its
+header carries the crossing number of the slot. An acquisition window flag
+opens at the start of a crossing-zero slot and closes at the first header
+tried, at the header position of an aligned link, at the end of the slot and
+while the slot is stopped. A link that is aligned for the crossing therefore
+never acquires in its slot, even when that frame is broken, and a link whose
+first header fails stays down until the next crossing-zero.
+
+The frame of the slot before can still be in progress when a crossing-zero slot
+starts. If it is broken there, the link is down for that crossing and the
+window stays open. A header that breaks it is then the first header of the
+slot, and the receiver starts to acquire on it in the same cycle.
 
 The CRC runs over the payload words as they arrive and is compared with the
 header after the eighth word. At that word the verdict of the frame (good, CRC
@@ -123,20 +135,20 @@ within a slot the mask of the next cycle is the current one. At phase 8 the
 next slot may take the other bank, and a link then counts as masked only if
 both banks mask it. While the slot is stopped no receiver is quiet.
 
-The valid and start-of-frame registers, the state, the position, the header
-crossing check and the window buffer index are each narrower than eight
-flip-flops and are not gated. The position changes in every cycle of an
-aligned link.
+The valid and start-of-frame registers, the state, the acquisition window
+flag, the position, the header crossing check and the window buffer index are
+each narrower than eight flip-flops and are not gated. The position changes in
+every cycle of an aligned link.
 
 Reset
 -----
 
-Reset takes every link down and clears the input word, the header registers,
-the CRC, the nonzero flags, the stored verdicts (to down), the header phases,
-the released status and skew, the read sequence and the column stream. The
-input word, the CRC, the flags, the verdicts and the header phases are reset
-because their enables compare against the stored value, which must therefore
-never be unknown.
+Reset takes every link down, closes its acquisition window and clears the input
+word, the header registers, the CRC, the nonzero flags, the stored verdicts (to
+down), the header phases, the released status and skew, the read sequence and
+the column stream. The input word, the CRC, the flags, the verdicts and the
+header phases are reset because their enables compare against the stored value,
+which must therefore never be unknown.
 
 The registers below are read only behind a flag and are always written before
 that flag is set, but they feed comparators and the load enables of kept
@@ -214,11 +226,14 @@ specification. It checks every beat, status and skew. Directed cases cover
 skews 0 and 8 side by side with frames from the first cycle after reset, every
 skew, CRC errors, crossing-number bit errors, frames one word early and nine
 words late, a link dropped in mid-frame and back with another skew, failed
-alignment frames, odd orbit lengths, link masks changed at commits, pattern
-injection, reset in mid-traffic, one-cycle resets in each of the nine phases
-of a slot with links at every skew, restart with drain and stop, and the
-crossing-counter wrap at skew 0. Random traffic follows on a fixed seed. The
-test fails if a phase of a running slot had no one-cycle reset.
+alignment frames, a stray header word two cycles before the frame of a
+crossing-zero, frames of an aligned link that move at a crossing-zero from skew
+2 to 6 and from skew 8 into the payload of the frame before at skew 3, odd
+orbit lengths, link masks changed at commits, pattern injection, reset in
+mid-traffic, one-cycle resets in each of the nine phases of a slot with links
+at every skew, restart with drain and stop, and the crossing-counter wrap at
+skew 0. Random traffic follows on a fixed seed. The test fails if a phase of a
+running slot had no one-cycle reset.
 
 Throughout the run, the receiver of a link that is masked in both banks and is
 down must keep its input word, header registers, nonzero flags, tower data and

@@ -419,9 +419,15 @@ Where the specification leaves a choice, the model takes the reading below.
    * - slot index after a restart
      - the first slot after the new crossing-zero follows the last drain slot
    * - alignment with several headers in the slot
-     - the first header decides, a stray word without ``link_sof`` before it is ignored
-   * - aligned link broken in a crossing-zero slot
-     - down from that crossing, it does not realign on the same crossing-zero
+     - the first header decides, a stray word without ``link_sof`` before it
+       is ignored, and ``il_lnk_rx`` takes the same reading
+   * - aligned link whose frame of a crossing-zero is broken
+     - down from that crossing, it does not realign on the same
+       crossing-zero, and ``il_lnk_rx`` takes the same reading
+   * - header in the crossing-zero slot that breaks the frame of the
+       crossing before
+     - that crossing is down, and the header is the first of the slot, on
+       which the link may align, as in ``il_lnk_rx``
    * - raw codes released for a bad link
      - 0, so its towers are never active for the hot-tower counts
    * - ``JET_RATE``
