@@ -102,7 +102,7 @@ configuration banks in il_ctl and the link buffers in il_lnk_rx.
 | Unit | Cells | Area (µm²) | Flip-flops | Clock gates | Flip-flops behind a gate | Worst slack (ps) |
 |---|---|---|---|---|---|---|
 | il_lnk_rx | 90,430 | 18,955 | 35,161 | 1,273 | 34,754 | +1,394.1 |
-| il_twr_cal | 216,740 | 26,228 | 13,283 | 327 | 13,269 | +1,346.2 |
+| il_twr_cal | `ROWS=4 COLS=4 HALO=1`, 39,302 cells in `make synth` | 41,195 | 190 | 13.9% | 42,012 of 42,012 | 0 | +108.4 / +917.1 | +68.2 / +43.2 | 27 min | 18.6 GB, 2 and 4 | 14ead6d |
 | il_eg_find | 39,526 | 5,443 | 5,579 | 271 | 5,567 | +1,822.5 |
 | il_jet_find | 20,671 | 2,966 | 2,645 | 160 | 2,638 | +1,690.8 |
 | il_esum | 22,611 | 2,638 | 746 | 15 | 738 | +1,340.6 |
