@@ -109,7 +109,7 @@ configuration banks in il_ctl and the link buffers in il_lnk_rx.
 | il_obj_sort | 43,860 | 5,568 | 4,649 | 176 | 4,584 | +1,622.0 |
 | il_out_fmt | 22,971 | 3,798 | 5,241 | 188 | 5,208 | +633.3 |
 | il_ro_buf | 134,366 | 125,100 | 33,980 | 466 | 33,897 | +1,066.5 |
-| il_mon | 113,002 | 17,648 | 19,301 | 1,588 | 19,250 | +738.9 |
+| il_mon | `ROWS=6 COLS=6 HALO=2 PLANES=2`, 4 SRAM macros, density 0.35 | 26,985 | 189 | 14.2% | 27,749 of 27,749 | 0 | +323.8 / +1,021.7 | +102.9 / +27.9 | 32 min | 12.7 GB, 2 and 4 | f866d92 |
 | il_ctl | 9,739 | 2,062 | 4,138 | 82 | 4,110 | +952.2 |
 
 The il_ro_buf area contains its 38 SRAM macros. The worst path at the ports
