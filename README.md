@@ -96,24 +96,24 @@ make pnr           # layout of the reduced build or of one unit (BLOCK=il_<unit>
 | proofs at their full depths (`FORMAL_DEPTH=full`) | every task passes at its stated depth | 27 of 27 passed, two at once, 1,287 s wall, 2,139 s of processor time | `make formal` | commits e6bbc73 (ctl_commit, eg_exclusive, mon) and a1db88a (the others) |
 | reduced-build synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack, no `check_setup` problem | passed: 172,027 cells, 26,941.5 µm² with 4 SRAM macros, worst setup slack +617.8 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 3 min 46 s, 0.8 GB | `make synth BLOCK=reduced` | commit 9b31ccc |
 
-Per unit, the `make synth` run of commit d1e59bb gave the figures below. The flip-flops include the
+Per unit, the `make synth` run of commit 7c7050a gave the figures below. The flip-flops include the
 configuration banks in il_ctl and the link buffers in il_lnk_rx.
 
 | Unit | Cells | Area (µm²) | Flip-flops | Clock gates | Flip-flops behind a gate | Worst slack (ps) |
 |---|---|---|---|---|---|---|
-| il_lnk_rx | 90,430 | 18,955 | 35,161 | 1,273 | 34,754 | +1,394.1 |
-| il_twr_cal | `ROWS=4 COLS=4 HALO=1`, 39,302 cells in `make synth` | 41,195 | 190 | 13.9% | 42,012 of 42,012 | 0 | +108.4 / +917.1 | +68.2 / +43.2 | 27 min | 18.6 GB, 2 and 4 | 14ead6d |
-| il_eg_find | 39,526 | 5,443 | 5,579 | 271 | 5,567 | +1,822.5 |
-| il_jet_find | 20,671 | 2,966 | 2,645 | 160 | 2,638 | +1,690.8 |
-| il_esum | 22,611 | 2,638 | 746 | 15 | 738 | +1,340.6 |
-| il_obj_sort | 43,860 | 5,568 | 4,649 | 176 | 4,584 | +1,622.0 |
-| il_out_fmt | 22,971 | 3,798 | 5,241 | 188 | 5,208 | +633.3 |
-| il_ro_buf | 134,366 | 125,100 | 33,980 | 466 | 33,897 | +1,066.5 |
-| il_mon | `ROWS=6 COLS=6 HALO=2 PLANES=2`, 4 SRAM macros, density 0.35 | 26,985 | 189 | 14.2% | 27,749 of 27,749 | 0 | +323.8 / +1,021.7 | +102.9 / +27.9 | 32 min | 12.7 GB, 2 and 4 | f866d92 |
-| il_ctl | 9,739 | 2,062 | 4,138 | 82 | 4,110 | +952.2 |
+| il_lnk_rx | 92,224 | 19,074 | 35,196 | 1,273 | 34,754 | +1,396.3 |
+| il_twr_cal | 219,678 | 26,608 | 13,283 | 327 | 13,269 | +1,376.1 |
+| il_eg_find | 39,980 | 5,521 | 5,582 | 271 | 5,570 | +1,791.6 |
+| il_jet_find | 19,857 | 2,897 | 2,645 | 160 | 2,638 | +1,667.2 |
+| il_esum | 21,451 | 2,514 | 746 | 15 | 738 | +1,309.4 |
+| il_obj_sort | 43,929 | 5,561 | 4,649 | 176 | 4,584 | +1,577.1 |
+| il_out_fmt | 22,866 | 3,778 | 5,241 | 188 | 5,208 | +571.6 |
+| il_ro_buf | 134,418 | 125,122 | 34,008 | 467 | 33,913 | +1,260.8 |
+| il_mon | 113,647 | 17,656 | 19,303 | 1,588 | 19,251 | +921.4 |
+| il_ctl | 9,900 | 2,080 | 4,139 | 82 | 4,110 | +974.9 |
 
-The il_ro_buf area contains its 38 SRAM macros. The worst path at the ports
-has +1,529.4 ps. The end point fed by `rst` alone is `pre_reload` of
+The il_ro_buf area contains its 38 SRAM macros and the il_mon area its 4. The
+worst path at the ports has +1,530.0 ps. The end point fed by `rst` alone is `pre_reload` of
 `il_ro_buf_accept`, whose paths from `rst` are left to layout.
 
 ### Layout
@@ -137,8 +137,8 @@ Slack is in ps, at the WC and BC corners.
 | il_eg_find | full, density 0.35 | 48,104 | 157 | 26.7% | 48,994 of 48,994 | 0 | +223.2 / +988.2 | +38.2 / +1.2 | 46 min | 16.8 GB, 2 and 3 | 999786f, RTL as f866d92 |
 | il_obj_sort | full | 44,800 | 123 | 40.4% | 45,152 of 45,152 | 0 | +255.7 / +1,038.8 | +89.8 / +34.6 | 39 min | 13.3 GB, 2 and 3 | 47771ec |
 | il_lnk_rx | `ROWS=6 COLS=6` | 15,500 | 169 | 8.9% | 16,114 of 16,114 | 0 | +247.6 / +421.3 | +77.2 / +20.1 | 15 min | 12.2 GB, 3 and 4 | 026782e |
-| il_mon | `ROWS=6 COLS=6 HALO=2 PLANES=2` | | | | | | | | | | global routing only, on 1330552 |
-| il_twr_cal | `ROWS=4 COLS=4 HALO=1`, 39,302 cells in `make synth` | | | | | | | | | | global routing only, on 14ead6d |
+| il_mon | `ROWS=6 COLS=6 HALO=2 PLANES=2`, 4 SRAM macros, density 0.35 | 26,985 | 189 | 14.2% | 27,749 of 27,749 | 0 | +323.8 / +1,021.7 | +102.9 / +27.9 | 32 min | 12.7 GB, 2 and 4 | f866d92 |
+| il_twr_cal | `ROWS=4 COLS=4 HALO=1`, 39,302 cells in `make synth` | 41,195 | 190 | 13.9% | 42,012 of 42,012 | 0 | +108.4 / +917.1 | +68.2 / +43.2 | 27 min | 18.6 GB, 2 and 4 | 14ead6d |
 
 il_ctl passed with its 2,655 configuration outputs, each of which needs a hold
 buffer or more at its port, so 12,000 hold buffers were added after the clock
