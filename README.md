@@ -130,7 +130,7 @@ Slack is in ps, at the WC and BC corners.
 | Unit | Size | Cells | Die (µm) | Utilization | Nets routed | DRC | Setup WC / BC | Hold WC / BC | Run time | Memory, cores | Sources |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | il_ctl | full | 24,876 | 88 | 46.6% | 24,864 of 24,864 | 0 | +221.6 / +411.9 | +62.4 / +39.1 | 27 min | 7.9 GB, 3 | 781d9e6 |
-| il_esum | full | 20,896 | 153 | 11.0% | 22,433 of 22,433 | 0 | +50.4 / +916.9 | +87.1 / +25.2 | 55 min | 12.2 GB, 6 | a7ae7f6, before the lane registers of 9b31ccc and the unit port minimums of bac9780 |
+| il_esum | full | 22,364 | 153 | 11.6% | 23,904 of 23,904 | 0 | +24.3 / +901.1 | +89.7 / +16.5 | 23 min | 12.8 GB, 2 and 4 | f866d92 |
 | il_ro_buf | `ROWS=6 COLS=6 HALO=1 PIPE_DEPTH=512 DERAND_EVENTS=16`, 11 SRAM macros | 41,551 | 240 | 63.3% | 42,210 of 42,210 | 0 | +162.1 / +919.5 | +49.5 / +14.3 | 58 min | 18.6 GB, 2 and 4 | 47771ec |
 | il_out_fmt | full | 26,344 | 151 | 19.2% | 27,065 of 27,065 | 0 | +400.0 / +1,045.2 | +56.3 / +41.7 | 27 min | 10.1 GB, 3 | a1db88a |
 | il_jet_find | full | 21,077 | 156 | 13.0% | 22,042 of 22,042 | 0 | +310.4 / +1,008.2 | +88.1 / +46.5 | 18 min | 10.0 GB, 3 | 026782e |
