@@ -177,9 +177,8 @@ Findings on the plan
      - ``unit/obj_sort`` (random keys at the full arrival rate, aligned and
        skewed, on 8 rows and 1 row). The cell count of each unit comes from
        ``make synth`` (README, Measured results), and ``make pnr
-       BLOCK=il_<unit>`` lays out each unit at its size (README, Layout).
-       il_lnk_rx and il_ro_buf pass at their reduced sizes. il_mon and
-       il_twr_cal have been taken to global routing only.
+       BLOCK=il_<unit>`` lays out each unit at its size (README, Layout),
+       where every unit passes at both corners.
    * - R11
      - An eight-event derandomizer loses events at full occupancy in the
        acceptance scenario when the accept source ignores the throttle.

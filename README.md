@@ -74,27 +74,28 @@ make pnr           # layout of the reduced build or of one unit (BLOCK=il_<unit>
 
 | Figure | Target | Measured | Measured by | Sources |
 |---|---|---|---|---|
-| object frames bit-exact with the model, generated physics traffic | 2,000 crossings | 2,001 of 2,001 crossings exact | `make test TESTS=top/physics` | recorded in 9111684 |
-| latency from t(N) to the output header | exactly 54 cycles | 54, minimum and maximum over 2,001 frames | `make test TESTS=top/physics` | recorded in 9111684 |
-| output crossing number | input + 6 mod 4096 | 2,001 of 2,001 in physics, 4,167 of 4,167 across the 4095 to 0 wrap | `make test TESTS="top/physics top/wrap"` | recorded in 9111684 |
+| object frames bit-exact with the model, generated physics traffic | 2,000 crossings | 2,001 of 2,001 crossings exact | `make test TESTS=top/physics` | CI run of commit 7c7050a |
+| latency from t(N) to the output header | exactly 54 cycles | 54, minimum and maximum over 2,001 frames | `make test TESTS=top/physics` | CI run of commit 7c7050a |
+| output crossing number | input + 6 mod 4096 | 2,001 of 2,001 in physics, 4,167 of 4,167 across the 4095 to 0 wrap | `make test TESTS="top/physics top/wrap"` | CI run of commit 7c7050a |
 | readout at one Poisson accept per 40 crossings, at least three apart, W 1 to 3, physics occupancy, random backpressure | 100,000 crossings, no record lost or duplicated, every record as the model | 2,498 of 2,498 events and 4,763 records exact, none lost, duplicated or dropped, 100,001 object frames exact | `make readout-full` | recorded in b2b99e1 |
 | throttle in that run | under 1% of crossings | 0 of 100,007 slots (0.000%) | `make readout-full` | recorded in b2b99e1 |
 | the same at full occupancy with accepts that ignore throttle | nothing lost | 2,491 of 2,491 events and 4,754 records exact, none dropped, throttle 0.000% | `make readout-full` | recorded in b2b99e1 |
-| link faults (CRC errors, crossing mismatches, skews of 0 to 8 words, a link that drops and returns) | statuses, counters, `LINK_STATUS` and the interrupt as the model | 205 of 205 frames exact, 741 register accesses and 5 interrupt checks as the model | `make test TESTS=top/monitor_links` | recorded in f17eae0 |
-| the six monitoring tests | every frame and register read as the model | 997 of 997 frames exact, 7,470 register accesses as the model, at most 2 wait states | `make test TESTS="top/monitor_links top/monitor_hot top/monitor_selfcheck top/monitor_spy top/monitor_inject top/monitor_reset"` | recorded in f17eae0 |
-| a working day at once (occupancy shifts, retunes, link faults, accepts with backpressure, monitoring, a restart) | every frame, event, read and `irq` check as the model | 4,000 of 4,000 frames exact, 96 events and 165 records exact, 2,987 register accesses, 479 `irq` checks | `make test TESTS=top/soak` | recorded in 586c520 |
-| RTL coverage of all tests | 90% of lines and branches, every cover point | 97.7% of lines (2,596 of 2,658), 98.5% of branches (1,089 of 1,106), 31 of 31 cover points, from the 128 simulation tests of 130 (the other two are model checks) | `make ci`, coverage phase | CI run of commit 660ca4e |
-| mutants | each killed, proved equivalent or waived, at most two waived | 30 rows: 24 killed (M03 at seed 1), 5 proved equivalent by eqy, M09 waived (M03 keeps its waiver for other seeds) | `make ci`, mutants phase | CI run of commit 660ca4e |
+| link faults (CRC errors, crossing mismatches, skews of 0 to 8 words, a link that drops and returns) | statuses, counters, `LINK_STATUS` and the interrupt as the model | 205 of 205 frames exact, 741 register accesses and 5 interrupt checks as the model | `make test TESTS=top/monitor_links` | CI run of commit 7c7050a |
+| link realignment at crossing-zeros (a stray header before the frame, a missing word, frames moving later and earlier, a missed crossing-zero, `link_sof` on a payload word) | bad flags, statuses and counters as the model | 81 of 81 frames exact, 200 register accesses as the model, both builds passed | `make test TESTS="top/link_realign top_reduced/link_realign"` | CI run of commit 7c7050a |
+| the six monitoring tests | every frame and register read as the model | 997 of 997 frames exact, 7,470 register accesses as the model, at most 2 wait states, each within the bounds of its range | `make test TESTS="top/monitor_links top/monitor_hot top/monitor_selfcheck top/monitor_spy top/monitor_inject top/monitor_reset"` | CI run of commit 7c7050a |
+| a working day at once (occupancy shifts, retunes, link faults, accepts with backpressure, monitoring, a restart) | every frame, event, read and `irq` check as the model | 4,000 of 4,000 frames exact, 101 events and 168 records exact, 3,018 register accesses, 474 `irq` checks | `make test TESTS=top/soak` | CI run of commit 7c7050a |
+| RTL coverage of all tests | 90% of lines and branches, every cover point | 97.7% of lines, 98.5% of branches, 31 of 31 cover points, from the 137 simulation tests of 139 (the other two are model checks) | `make ci`, coverage phase | CI run of commit 7c7050a |
+| mutants | each killed, proved equivalent or waived, at most two waived | 30 rows: 24 killed, 5 proved equivalent by eqy, M09 waived (M03 keeps its waiver for other seeds) | `make ci`, mutants phase | CI run of commit 7c7050a |
 | CI wall time on 8 cores, fresh clone, empty `HOME` | 30 minutes | 394 s (6.6 minutes), passed, 130 tests with none failing, 27 proofs at their CI depths, 30 mutants, empty compiler cache, 4 proof and 6 simulation jobs: lint 133 s, elab 98 s, test 215 s, coverage 1 s, mutants 178 s, formal 386 s, 2,765 s of processor time | `.ci/run` (`make ci`) | commit 660ca4e |
-| CI wall time on 2 cores (`taskset -c 0,1`), fresh clone, empty `HOME` | 90 minutes | 4,820 s (80.3 minutes), passed, 113 tests (2 listed failures), 27 proofs at their CI depths, 30 mutants, empty compiler cache, beside a layout on the other cores: lint 618 s, elab 478 s, test 2,323 s, coverage 3 s, mutants 2,055 s, formal 4,819 s, 9,530 s of processor time | `.ci/run` (`make ci`) | commit e61fc63 |
+| CI wall time on 2 cores (`taskset -c 0,1`), fresh clone, empty `HOME` | 90 minutes | 1,395 s (23.3 minutes), passed, 139 tests with none failing, 27 proofs at their CI depths, 30 mutants, empty compiler cache, beside a layout on the other cores: lint 235 s, elab 175 s, test 784 s, coverage 1 s, mutants 556 s, formal 1,395 s, 2,757 s of processor time | `.ci/run` (`make ci`) | commit 7c7050a |
 | CI disk peak on a fresh clone with 2 simulation jobs and 1 proof job | within the 5 GiB that `.ci/run` checks for | 1.25 GiB in the repository, 0.65 GiB of it compiler cache | `make ci` | recorded in 83fa841 |
 | power at 5% non-quiet towers over power at full occupancy, slow corner, 200-crossing gate-level runs | at most 40% | 39.2% (17.762 mW over 45.325 mW), 1,800 cycles of each test equal to the RTL, 42 SRAM macros take 6.85 and 7.61 mW (5.41 mW leakage in both) | `make power` | netlist of commit 9653ce7 |
 | netlist from X in Icarus, `smoke` replayed against the RTL, 8-cycle and 1-cycle reset | every control output known after reset, one top-level test passed | passed: 531 of 531 cycles after reset equal to the RTL in both, no unknown control output and no unknown data under its valid | `make gate` | netlist of commit d1e59bb, before the il_ctl, il_esum and il_ro_buf changes |
 | the same from random start values, seeds 1 and 2 | outputs equal to the RTL in every cycle after reset | passed: 531 of 531 cycles after reset equal to the RTL in each of the four replays, six replays in 1,917 s, 9.3 GB | `make gate` | netlist of commit d1e59bb |
-| full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | passed: 713,916 cells, 210,404 µm² with 42 SRAM macros, worst setup slack +633.3 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 4,546 clock gates with 124,015 of 124,723 flip-flops behind one, every array above 4,096 bits in a macro, 1 h 26 min, 3.4 GB | `make synth` | commit d1e59bb, before the il_ctl, il_esum and il_ro_buf changes |
+| full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | passed: 717,950 cells, 210,811 µm² with 42 SRAM macros, worst setup slack +571.6 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 4,547 clock gates with 124,035 of 124,792 flip-flops behind one, every array above 4,096 bits in a macro, 13 min 33 s | `make synth` | commit 7c7050a |
 | layout of every unit from its `make synth` netlist, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | see Layout below | `make pnr BLOCK=il_<unit>` | see Layout below |
 | proofs at their full depths (`FORMAL_DEPTH=full`) | every task passes at its stated depth | 27 of 27 passed, two at once, 1,287 s wall, 2,139 s of processor time | `make formal` | commits e6bbc73 (ctl_commit, eg_exclusive, mon) and a1db88a (the others) |
-| reduced-build synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack, no `check_setup` problem | passed: 172,027 cells, 26,941.5 µm² with 4 SRAM macros, worst setup slack +617.8 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 3 min 46 s, 0.8 GB | `make synth BLOCK=reduced` | commit 9b31ccc |
+| reduced-build synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack, no `check_setup` problem | passed: 169,143 cells, 26,600.7 µm² with 4 SRAM macros, worst setup slack +669.8 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 3 min 20 s | `make synth BLOCK=reduced` | commit 7c7050a |
 
 Per unit, the `make synth` run of commit 7c7050a gave the figures below. The flip-flops include the
 configuration banks in il_ctl and the link buffers in il_lnk_rx.
