@@ -137,7 +137,7 @@ Slack is in ps, at the WC and BC corners.
 | il_jet_find | full | 21,077 | 156 | 13.0% | 22,042 of 22,042 | 0 | +310.4 / +1,008.2 | +88.1 / +46.5 | 18 min | 10.0 GB, 3 | 026782e |
 | il_eg_find | full, density 0.35 | 48,104 | 157 | 26.7% | 48,994 of 48,994 | 0 | +223.2 / +988.2 | +38.2 / +1.2 | 46 min | 16.8 GB, 2 and 3 | 999786f, RTL as f866d92 |
 | il_obj_sort | full | 44,800 | 123 | 40.4% | 45,152 of 45,152 | 0 | +255.7 / +1,038.8 | +89.8 / +34.6 | 39 min | 13.3 GB, 2 and 3 | 47771ec |
-| il_lnk_rx | `ROWS=6 COLS=6` | 15,500 | 169 | 8.9% | 16,114 of 16,114 | 0 | +247.6 / +421.3 | +77.2 / +20.1 | 15 min | 12.2 GB, 3 and 4 | 026782e |
+| il_lnk_rx | `ROWS=6 COLS=6` | 16,070 | 169 | 9.1% | 16,685 of 16,685 | 0 | +155.1 / +387.1 | +60.6 / +12.3 | 23 min, global routing stopped once and resumed | 11.5 GB, 2 and 4 | 8edc749 |
 | il_mon | `ROWS=6 COLS=6 HALO=2 PLANES=2`, 4 SRAM macros, density 0.35 | 26,985 | 189 | 14.2% | 27,749 of 27,749 | 0 | +323.8 / +1,021.7 | +102.9 / +27.9 | 32 min | 12.7 GB, 2 and 4 | f866d92 |
 | il_twr_cal | `ROWS=4 COLS=4 HALO=1`, 39,302 cells in `make synth` | 41,195 | 190 | 13.9% | 42,012 of 42,012 | 0 | +108.4 / +917.1 | +68.2 / +43.2 | 27 min | 18.6 GB, 2 and 4 | 14ead6d |
 
