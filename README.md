@@ -165,23 +165,19 @@ untested or weak, with its reason. Failing tests are listed in
   flip-flops) and registered its interrupt causes (2 flip-flops), and before
   il_mon registered the direction of an access and its spy done cause. None
   of them has been repeated on the present RTL.
-- CI on two cores was last measured on commit e61fc63 (4,820 s), before the
-  tests and proofs added since.
 - The CI disk peak was measured once, on commit 83fa841 with 1 proof job and
   2 simulation jobs, and gave 1.25 GiB in the repository (`make ci`). The
   suite has grown since from 55 to 112 top-level tests, runs with more jobs
   have not been measured, and the share of /tmp taken by CI could not be told
   apart from other work.
-- Not every unit has a passing layout on the present sources (see Layout).
-  il_ctl, il_out_fmt, il_jet_find, il_lnk_rx, il_obj_sort and il_ro_buf pass
-  on their present RTL. The il_esum pass was taken before its lane
-  registers and the present unit port minimums, and il_eg_find,
-  il_mon and il_twr_cal have not yet been through the whole flow with the
-  present settings. il_eg_find stopped in global routing with congestion
-  (GRT-0232) at a placement density of 0.60. At 0.35 with 30% of every layer
-  kept its global routing has no overflow, and its detailed routing has not
-  finished. il_mon and il_twr_cal have been taken to global routing only. The
-  detailed routing of il_ro_buf took 18.6 GB, so it runs alone.
+- Every unit passes `make pnr BLOCK=il_<unit>` on its present RTL, but the
+  layouts were taken on different commits (see Layout). il_ctl, il_out_fmt
+  and il_jet_find were laid out before `syn/pnr_hold.tcl` held the detailed
+  placement of each repair to the displacement of the placement step and
+  before `syn/pnr_size.tcl` sized a die for its macros, and have not been laid
+  out again with these settings. No layout of the whole chip is made.
+- The detailed routing of a unit takes 11.5 to 18.6 GB (il_twr_cal and
+  il_ro_buf the most), so only one runs at a time on a 24 GB machine.
 - il_twr_cal is laid out at four rows, where `make synth` gives 39,302 cells,
   1.7% under the 40,000 up to which a unit is laid out whole, because its
   cells grow by about 3,100 a tower and two rows would leave no halo.
