@@ -77,9 +77,9 @@ make pnr           # layout of the reduced build or of one unit (BLOCK=il_<unit>
 | object frames bit-exact with the model, generated physics traffic | 2,000 crossings | 2,001 of 2,001 crossings exact | `make test TESTS=top/physics` | CI run of commit 7c7050a |
 | latency from t(N) to the output header | exactly 54 cycles | 54, minimum and maximum over 2,001 frames | `make test TESTS=top/physics` | CI run of commit 7c7050a |
 | output crossing number | input + 6 mod 4096 | 2,001 of 2,001 in physics, 4,167 of 4,167 across the 4095 to 0 wrap | `make test TESTS="top/physics top/wrap"` | CI run of commit 7c7050a |
-| readout at one Poisson accept per 40 crossings, at least three apart, W 1 to 3, physics occupancy, random backpressure | 100,000 crossings, no record lost or duplicated, every record as the model | 2,498 of 2,498 events and 4,763 records exact, none lost, duplicated or dropped, 100,001 object frames exact | `make readout-full` | recorded in b2b99e1 |
-| throttle in that run | under 1% of crossings | 0 of 100,007 slots (0.000%) | `make readout-full` | recorded in b2b99e1 |
-| the same at full occupancy with accepts that ignore throttle | nothing lost | 2,491 of 2,491 events and 4,754 records exact, none dropped, throttle 0.000% | `make readout-full` | recorded in b2b99e1 |
+| readout at one Poisson accept per 40 crossings, at least three apart, W 1 to 3, physics occupancy, random backpressure | 100,000 crossings, no record lost or duplicated, every record as the model | 2,498 of 2,498 events and 4,763 records exact, none lost, duplicated or dropped, 100,001 object frames exact | `make readout-full` | commit 7c7050a |
+| throttle in that run | under 1% of crossings | 0 of 100,007 slots (0.000%) | `make readout-full` | commit 7c7050a |
+| the same at full occupancy with accepts that ignore throttle | nothing lost | 2,491 of 2,491 events and 4,754 records exact, none dropped, throttle 0.000% | `make readout-full` | commit 7c7050a |
 | link faults (CRC errors, crossing mismatches, skews of 0 to 8 words, a link that drops and returns) | statuses, counters, `LINK_STATUS` and the interrupt as the model | 205 of 205 frames exact, 741 register accesses and 5 interrupt checks as the model | `make test TESTS=top/monitor_links` | CI run of commit 7c7050a |
 | link realignment at crossing-zeros (a stray header before the frame, a missing word, frames moving later and earlier, a missed crossing-zero, `link_sof` on a payload word) | bad flags, statuses and counters as the model | 81 of 81 frames exact, 200 register accesses as the model, both builds passed | `make test TESTS="top/link_realign top_reduced/link_realign"` | CI run of commit 7c7050a |
 | the six monitoring tests | every frame and register read as the model | 997 of 997 frames exact, 7,470 register accesses as the model, at most 2 wait states, each within the bounds of its range | `make test TESTS="top/monitor_links top/monitor_hot top/monitor_selfcheck top/monitor_spy top/monitor_inject top/monitor_reset"` | CI run of commit 7c7050a |
