@@ -474,9 +474,9 @@ Verilator adds its own summary lines, which start with ``-``.
 Tests
 -----
 
-Every result in this document is that of the ``make ci`` run of commit 660ca4e
-by ``.ci/run`` on a fresh clone with seed 1, unless its section names another
-run.
+Every result in this document is that of the ``make ci`` run of commit 7c7050a
+by ``.ci/run`` on a fresh clone with seed 1 and two cores (``taskset -c 0,1``),
+unless its section names another run. Later commits change documents only.
 
 In that run every test ran once on the coverage build with assertions on, and
 ``build/test/results.tsv`` gives the run time of each. A test that fails stays
@@ -1005,7 +1005,7 @@ Top-level tests
      - the bad flags of every frame, ``LINK_STATUS``, the three link
        counters and ``IRQ_STATUS.LINK_ERROR``, and the status and skew the
        case means every link to have in every crossing
-     - failed, listed in ``dv/known_failures.txt``
+     - passed
    * - ``eg_retune``
      - 20 e/γ menu commits under traffic (class thresholds and modes, quiet
        bound, band edges, ratio cuts, plane enables, self-check, geometry
@@ -1196,8 +1196,7 @@ written with ``--geometry reduced``.
    * - ``link_realign``, ``eg_retune``, ``monitor_hot_links``
      - the full-build cases at reduced size
      - as in the full build
-     - ``link_realign`` failed, listed in ``dv/known_failures.txt``, the
-       others passed
+     - passed
    * - ``monitor_spy_down``
      - the full-build case at reduced size, over input links 6, 7, 0 and 1
      - as in the full build
@@ -1759,9 +1758,8 @@ the CI run named under `Tests`_, with a limit of 3,600 s a task
 (``build/formal/results.tsv``).
 
 Every task also ran at the depth of the fifth column with ``make formal
-JOBS=2`` (``FORMAL_DEPTH=full``) and the same limit on commit f866d92, whose
-``rtl``, ``dv`` and ``include`` folders are those of 660ca4e. That run took
-1,095 s of wall time and 1,794 s of processor time.
+JOBS=2`` (``FORMAL_DEPTH=full``) and the same limit on commit 7c7050a. All 27
+passed in 762 s of wall time and 1,499 s of processor time.
 
 A bounded task passes when no assertion fails up to its depth, an unbounded
 task is proved, and a cover task passes when every cover statement is reached.
@@ -2928,7 +2926,7 @@ Results
 ~~~~~~~
 
 The figures below are those of the coverage phase of the CI run named under
-`Tests`_ (``build/coverage/report.txt``). The data came from the 128
+`Tests`_ (``build/coverage/report.txt``). The data came from the 137
 simulation tests of its test phase, every one of which passed
 (``model/regs`` and ``model/selftest`` have no coverage data). The target was
 met.
@@ -2969,7 +2967,7 @@ met.
    * - lnk_rx
      - 240 of 253
      - 94.9%
-     - 125 of 126
+     - 124 of 125
      - 99.2%
    * - mon
      - 435 of 436
@@ -2999,7 +2997,7 @@ met.
    * - overall
      - 2,596 of 2,658
      - 97.7%
-     - 1,089 of 1,106
+     - 1,088 of 1,105
      - 98.5%
 
 The exclusion removed 285 lines and 89 branches of the checker modules. The

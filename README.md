@@ -94,7 +94,7 @@ make pnr           # layout of the reduced build or of one unit (BLOCK=il_<unit>
 | the same from random start values, seeds 1 and 2 | outputs equal to the RTL in every cycle after reset | passed: 531 of 531 cycles after reset equal to the RTL in each of the four replays, six replays in 1,917 s, 9.3 GB | `make gate` | netlist of commit d1e59bb |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | passed: 717,950 cells, 210,811 µm² with 42 SRAM macros, worst setup slack +571.6 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 4,547 clock gates with 124,035 of 124,792 flip-flops behind one, every array above 4,096 bits in a macro, 13 min 33 s | `make synth` | commit 7c7050a |
 | layout of every unit from its `make synth` netlist, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | see Layout below | `make pnr BLOCK=il_<unit>` | see Layout below |
-| proofs at their full depths (`FORMAL_DEPTH=full`) | every task passes at its stated depth | 27 of 27 passed, two at once, 1,287 s wall, 2,139 s of processor time | `make formal` | commits e6bbc73 (ctl_commit, eg_exclusive, mon) and a1db88a (the others) |
+| proofs at their full depths (`FORMAL_DEPTH=full`) | every task passes at its stated depth | 27 of 27 passed, two at once, 762 s wall, 1,499 s of processor time | `make formal` | commit 7c7050a |
 | reduced-build synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack, no `check_setup` problem | passed: 169,143 cells, 26,600.7 µm² with 4 SRAM macros, worst setup slack +669.8 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 3 min 20 s | `make synth BLOCK=reduced` | commit 7c7050a |
 
 Per unit, the `make synth` run of commit 7c7050a gave the figures below. The flip-flops include the
