@@ -9,6 +9,10 @@ object links. Accepted crossings are read out of a 512-crossing pipeline over
 AXI4-Stream. The chip is configured over APB4 and timed by a 4-bit
 fast-command port. The specification is `doc/interface.rst`.
 
+This is release 1.0. Its sign-off runs (Measured results) were made on commit
+7c7050a, and later commits change documents only. Each unit layout names the
+commit it was taken on, and the RTL of every unit is unchanged since.
+
 ```
  36 links ─► lnk_rx ─┬─► twr_cal ─┬─► eg_find ──┬─► obj_sort ─► out_fmt ─► 4 object links
       ▲              │            ├─► jet_find ─┘                 ▲
