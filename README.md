@@ -207,9 +207,9 @@ untested or weak, with its reason. Failing tests are listed in
   set mask bit writes its bit.
 - Some flip-flops have no clock gate, because they change in most cycles or
   share their enable with fewer than eight flip-flops, the smallest group that
-  synthesis gates. `make synth` on commit d1e59bb leaves 708 of the 124,723
-  flip-flops ungated, of which 407 are in il_lnk_rx, 83 in il_ro_buf, 65 in
-  il_obj_sort, 51 in il_mon, 33 in il_out_fmt, 28 in il_ctl and 41 in the other
+  synthesis gates. `make synth` on commit 7c7050a leaves 757 of the 124,792
+  flip-flops ungated, of which 442 are in il_lnk_rx, 95 in il_ro_buf, 65 in
+  il_obj_sort, 52 in il_mon, 33 in il_out_fmt, 29 in il_ctl and 41 in the other
   four units.
 - The input word of a link masked in only one bank still loads at phase 8,
   because the bank of the next slot is not known there. Skipping the word of a
