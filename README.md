@@ -129,7 +129,8 @@ its own `make synth` at the size given, with one config and SDC
 neighbouring unit on the same clock tree, so its minimum delays are those of
 that register (`DFFHQx4`), and its maximum delays are the board's. Units past
 40,000 cells at full size are laid out at a named smaller size that keeps every
-pipeline stage, except il_obj_sort, whose 43,860 cells went through whole.
+pipeline stage, except il_obj_sort (43,860 cells) and il_eg_find (40,198 cells
+in its own `make synth`), which went through whole.
 Slack is in ps, at the WC and BC corners.
 
 | Unit | Size | Cells | Die (µm) | Utilization | Nets routed | DRC | Setup WC / BC | Hold WC / BC | Run time | Memory, cores | Sources |
@@ -139,11 +140,11 @@ Slack is in ps, at the WC and BC corners.
 | il_ro_buf | `ROWS=6 COLS=6 HALO=1 PIPE_DEPTH=512 DERAND_EVENTS=16`, 11 SRAM macros | 41,551 | 240 | 63.3% | 42,210 of 42,210 | 0 | +162.1 / +919.5 | +49.5 / +14.3 | 58 min | 18.6 GB, 2 and 4 | 47771ec |
 | il_out_fmt | full | 26,344 | 151 | 19.2% | 27,065 of 27,065 | 0 | +400.0 / +1,045.2 | +56.3 / +41.7 | 27 min | 10.1 GB, 3 | a1db88a |
 | il_jet_find | full | 21,077 | 156 | 13.0% | 22,042 of 22,042 | 0 | +310.4 / +1,008.2 | +88.1 / +46.5 | 18 min | 10.0 GB, 3 | 026782e |
-| il_eg_find | full, density 0.35 | 48,104 | 157 | 26.7% | 48,994 of 48,994 | 0 | +223.2 / +988.2 | +38.2 / +1.2 | 46 min | 16.8 GB, 2 and 3 | 999786f, RTL as f866d92 |
+| il_eg_find | full, density 0.35 | 48,104 | 157 | 26.7% | 48,994 of 48,994 | 0 | +223.2 / +988.2 | +38.2 / +1.2 | 46 min | 16.8 GB, 2 and 3 | 999786f, detailed routing resumed on 5559c46 |
 | il_obj_sort | full | 44,800 | 123 | 40.4% | 45,152 of 45,152 | 0 | +255.7 / +1,038.8 | +89.8 / +34.6 | 39 min | 13.3 GB, 2 and 3 | 47771ec |
 | il_lnk_rx | `ROWS=6 COLS=6` | 16,070 | 169 | 9.1% | 16,685 of 16,685 | 0 | +155.1 / +387.1 | +60.6 / +12.3 | 23 min, global routing stopped once and resumed | 11.5 GB, 2 and 4 | 8edc749 |
 | il_mon | `ROWS=6 COLS=6 HALO=2 PLANES=2`, 4 SRAM macros, density 0.35 | 26,985 | 189 | 14.2% | 27,749 of 27,749 | 0 | +323.8 / +1,021.7 | +102.9 / +27.9 | 32 min | 12.7 GB, 2 and 4 | f866d92 |
-| il_twr_cal | `ROWS=4 COLS=4 HALO=1`, 39,302 cells in `make synth` | 41,195 | 190 | 13.9% | 42,012 of 42,012 | 0 | +108.4 / +917.1 | +68.2 / +43.2 | 27 min | 18.6 GB, 2 and 4 | 14ead6d |
+| il_twr_cal | `ROWS=4 COLS=4 HALO=1`, 39,302 cells in `make synth` | 41,195 | 190 | 13.9% | 42,012 of 42,012 | 0 | +108.4 / +917.1 | +68.2 / +43.2 | 27 min | 18.6 GB, 2 and 4 | 14ead6d, detailed routing resumed on f866d92 |
 
 il_ctl passed with its 2,655 configuration outputs, each of which needs a hold
 buffer or more at its port, so 12,000 hold buffers were added after the clock
@@ -180,7 +181,7 @@ untested or weak, with its reason. Failing tests are listed in
   placement of each repair to the displacement of the placement step and
   before `syn/pnr_size.tcl` sized a die for its macros, and have not been laid
   out again with these settings. No layout of the whole chip is made.
-- The detailed routing of a unit takes 11.5 to 18.6 GB (il_twr_cal and
+- The detailed routing of a unit takes 7.9 to 18.6 GB (il_twr_cal and
   il_ro_buf the most), so only one runs at a time on a 24 GB machine.
 - il_twr_cal is laid out at four rows, where `make synth` gives 39,302 cells,
   1.7% under the 40,000 up to which a unit is laid out whole, because its
