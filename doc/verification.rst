@@ -3210,9 +3210,7 @@ Simulation limits
        because no proof reads the unit checkers.
    * - Gate-level replay
      - ``make gate`` replays ``smoke`` only, and the clock-gate latches get no
-       random start value. Its last result is on the netlist of commit
-       d1e59bb, before the later il_ctl, il_esum, il_ro_buf and il_mon
-       changes.
+       random start value.
    * - Mutant M03
      - ``unit/out_fmt`` kills M03 only when the random value that Verilator
        gives an undefined read has its valid bit set, which is so at seed 1

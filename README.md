@@ -94,8 +94,8 @@ make pnr           # layout of the reduced build or of one unit (BLOCK=il_<unit>
 | CI wall time on 2 cores (`taskset -c 0,1`), fresh clone, empty `HOME` | 90 minutes | 1,395 s (23.3 minutes), passed, 139 tests with none failing, 27 proofs at their CI depths, 30 mutants, empty compiler cache, beside layouts and syntheses on the other cores: lint 235 s, elab 175 s, test 784 s, coverage 1 s, mutants 556 s, formal 1,395 s, 2,757 s of processor time | `.ci/run` (`make ci`) | commit 7c7050a |
 | CI disk peak on a fresh clone with 2 simulation jobs and 1 proof job | within the 5 GiB that `.ci/run` checks for | 1.25 GiB in the repository, 0.65 GiB of it compiler cache | `make ci` | recorded in 83fa841 |
 | power at 5% non-quiet towers over power at full occupancy, slow corner, 200-crossing gate-level runs | at most 40% | 39.2% (17.762 mW over 45.325 mW), 1,800 cycles of each test equal to the RTL, 42 SRAM macros take 6.85 and 7.61 mW (5.41 mW leakage in both) | `make power` | netlist of commit 9653ce7 |
-| netlist from X in Icarus, `smoke` replayed against the RTL, 8-cycle and 1-cycle reset | every control output known after reset, one top-level test passed | passed: 531 of 531 cycles after reset equal to the RTL in both, no unknown control output and no unknown data under its valid | `make gate` | netlist of commit d1e59bb, before the il_ctl, il_esum and il_ro_buf changes |
-| the same from random start values, seeds 1 and 2 | outputs equal to the RTL in every cycle after reset | passed: 531 of 531 cycles after reset equal to the RTL in each of the four replays, six replays in 1,917 s, 9.3 GB | `make gate` | netlist of commit d1e59bb |
+| netlist from X in Icarus, `smoke` replayed against the RTL, 8-cycle and 1-cycle reset | every control output known after reset, one top-level test passed | passed: 531 of 531 cycles after reset equal to the RTL in both, no unknown control output and no unknown data under its valid | `make gate` | netlist of commit 7c7050a |
+| the same from random start values, seeds 1 and 2 | outputs equal to the RTL in every cycle after reset | passed: 531 of 531 cycles after reset equal to the RTL in each of the four replays, six replays in 501 s | `make gate` | netlist of commit 7c7050a |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | passed: 717,950 cells, 210,811 µm² with 42 SRAM macros, worst setup slack +571.6 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 4,547 clock gates with 124,035 of 124,792 flip-flops behind one, every array above 4,096 bits in a macro, 13 min 33 s | `make synth` | commit 7c7050a |
 | layout of every unit from its `make synth` netlist, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | all ten units passed, see Layout below | `make pnr BLOCK=il_<unit>` | see Layout below |
 | proofs at their full depths (`FORMAL_DEPTH=full`) | every task passes at its stated depth | 27 of 27 passed, two at once, 762 s wall, 1,499 s of processor time | `make formal` | commit 7c7050a |
