@@ -90,7 +90,7 @@ make pnr           # layout of the reduced build or of one unit (BLOCK=il_<unit>
 | a working day at once (occupancy shifts, retunes, link faults, accepts with backpressure, monitoring, a restart) | every frame, event, read and `irq` check as the model | 4,000 of 4,000 frames exact, 101 events and 168 records exact, 3,018 register accesses, 474 `irq` checks | `make test TESTS=top/soak` | CI run of commit 7c7050a |
 | RTL coverage of all tests | 90% of lines and branches, every cover point | 97.7% of lines, 98.5% of branches, 31 of 31 cover points, from the 137 simulation tests of 139 (the other two are model checks) | `make ci`, coverage phase | CI run of commit 7c7050a |
 | mutants | each killed, proved equivalent or waived, at most two waived | 30 rows: 24 killed, 5 proved equivalent by eqy, M09 waived (M03 keeps its waiver for other seeds) | `make ci`, mutants phase | CI run of commit 7c7050a |
-| CI wall time on 8 cores, fresh clone, empty `HOME` | 30 minutes | 394 s (6.6 minutes), passed, 130 tests with none failing, 27 proofs at their CI depths, 30 mutants, empty compiler cache, 4 proof and 6 simulation jobs: lint 133 s, elab 98 s, test 215 s, coverage 1 s, mutants 178 s, formal 386 s, 2,765 s of processor time | `.ci/run` (`make ci`) | commit 660ca4e |
+| CI wall time on 8 cores, fresh clone, empty `HOME` | 30 minutes | 406 s (6.8 minutes), passed, 139 tests with none failing, 27 proofs at their CI depths, 30 mutants, empty compiler cache, 4 proof and 6 simulation jobs, beside `make power`: lint 141 s, elab 101 s, test 218 s, coverage 1 s, mutants 187 s, formal 394 s, 2,919 s of processor time | `.ci/run` (`make ci`) | commit 7c7050a |
 | CI wall time on 2 cores (`taskset -c 0,1`), fresh clone, empty `HOME` | 90 minutes | 1,395 s (23.3 minutes), passed, 139 tests with none failing, 27 proofs at their CI depths, 30 mutants, empty compiler cache, beside layouts and syntheses on the other cores: lint 235 s, elab 175 s, test 784 s, coverage 1 s, mutants 556 s, formal 1,395 s, 2,757 s of processor time | `.ci/run` (`make ci`) | commit 7c7050a |
 | CI disk peak on a fresh clone with 2 simulation jobs and 1 proof job | within the 5 GiB that `.ci/run` checks for | 1.25 GiB in the repository, 0.65 GiB of it compiler cache | `make ci` | recorded in 83fa841 |
 | power at 5% non-quiet towers over power at full occupancy, slow corner, 200-crossing gate-level runs | at most 40% | 39.2% (17.762 mW over 45.325 mW), 1,800 cycles of each test equal to the RTL, 42 SRAM macros take 6.85 and 7.61 mW (5.41 mW leakage in both) | `make power` | netlist of commit 9653ce7 |
