@@ -161,11 +161,9 @@ Findings on the plan
      - ``make power`` on the whole design (OpenSTA power at the slow corner
        from 200-crossing gate-level simulations of the synthesized netlist at
        5% non-quiet towers, ``power_low``, and at full occupancy,
-       ``power_full``) gives a ratio of 39.2% (17.762 mW over 45.325 mW),
-       within the target. The SRAM macros take 6.9 and 7.6 mW, 5.4 mW of it
-       leakage in both tests. The run was made on the netlist of commit
-       9653ce7 and has not been repeated on the present RTL (README, Known
-       issues). The rules that hold each part still are in the Power section
+       ``power_full``) gives a ratio of 39.0% (17.805 mW over 45.646 mW),
+       within the target, on the netlist of commit 7c7050a. The SRAM macros
+       take 6.9 and 7.6 mW, 5.4 mW of it leakage in both tests. The rules that hold each part still are in the Power section
        of the specification.
    * - R10
      - The selection built as a full-rate network of about 800 compare-exchange
@@ -317,7 +315,7 @@ word widths of every build held.
        5% occupancy, which the load enables of il_lnk_rx, il_twr_cal,
        il_obj_sort, il_out_fmt, il_esum, il_jet_find and il_mon were changed
        for at the same time.
-     - ``make power`` on the netlist of commit 9653ce7: 39.2%, with
+     - ``make power`` on the netlist of commit 7c7050a: 39.0%, with
        6.85 mW in the macros at 5% against 8.54 mW before the change.
    * - P2
      - The macro rules sent every array wider than 34 bits to

@@ -93,7 +93,7 @@ make pnr           # layout of the reduced build or of one unit (BLOCK=il_<unit>
 | CI wall time on 8 cores, fresh clone, empty `HOME` | 30 minutes | 406 s (6.8 minutes), passed, 139 tests with none failing, 27 proofs at their CI depths, 30 mutants, empty compiler cache, 4 proof and 6 simulation jobs, beside `make power`: lint 141 s, elab 101 s, test 218 s, coverage 1 s, mutants 187 s, formal 394 s, 2,919 s of processor time | `.ci/run` (`make ci`) | commit 7c7050a |
 | CI wall time on 2 cores (`taskset -c 0,1`), fresh clone, empty `HOME` | 90 minutes | 1,395 s (23.3 minutes), passed, 139 tests with none failing, 27 proofs at their CI depths, 30 mutants, empty compiler cache, beside layouts and syntheses on the other cores: lint 235 s, elab 175 s, test 784 s, coverage 1 s, mutants 556 s, formal 1,395 s, 2,757 s of processor time | `.ci/run` (`make ci`) | commit 7c7050a |
 | CI disk peak on a fresh clone with 2 simulation jobs and 1 proof job | within the 5 GiB that `.ci/run` checks for | 1.25 GiB in the repository, 0.65 GiB of it compiler cache | `make ci` | recorded in 83fa841 |
-| power at 5% non-quiet towers over power at full occupancy, slow corner, 200-crossing gate-level runs | at most 40% | 39.2% (17.762 mW over 45.325 mW), 1,800 cycles of each test equal to the RTL, 42 SRAM macros take 6.85 and 7.61 mW (5.41 mW leakage in both) | `make power` | netlist of commit 9653ce7 |
+| power at 5% non-quiet towers over power at full occupancy, slow corner, 200-crossing gate-level runs | at most 40% | 39.0% (17.805 mW over 45.646 mW), 1,800 cycles of each test equal to the RTL, 42 SRAM macros take 6.85 and 7.61 mW (5.41 mW leakage in both), 2,666 s | `make power` | netlist of commit 7c7050a |
 | netlist from X in Icarus, `smoke` replayed against the RTL, 8-cycle and 1-cycle reset | every control output known after reset, one top-level test passed | passed: 531 of 531 cycles after reset equal to the RTL in both, no unknown control output and no unknown data under its valid | `make gate` | netlist of commit 7c7050a |
 | the same from random start values, seeds 1 and 2 | outputs equal to the RTL in every cycle after reset | passed: 531 of 531 cycles after reset equal to the RTL in each of the four replays, six replays in 501 s | `make gate` | netlist of commit 7c7050a |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | passed: 717,950 cells, 210,811 µm² with 42 SRAM macros, worst setup slack +571.6 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 4,547 clock gates with 124,035 of 124,792 flip-flops behind one, every array above 4,096 bits in a macro, 13 min 33 s | `make synth` | commit 7c7050a |
@@ -161,15 +161,6 @@ untested or weak, with its reason. Failing tests are listed in
 `dv/known_failures.txt`. The limits of the tests are given in full in
 `doc/verification.rst`, section Limits of the tests.
 
-- `make synth`, `make gate` and `make power` were last run on commit d1e59bb
-  (9653ce7 for power), before `il_ctl_slot` held `BCID` and `SLOT_INDEX`
-  from a stop to the next start (one flip-flop), before il_esum built its lane
-  registers only where a core column lands (the same flip-flops at full size),
-  and before `il_ro_buf_regs` passed written marks to the throttle compare a
-  cycle later (17 flip-flops), took a register access in two cycles (10
-  flip-flops) and registered its interrupt causes (2 flip-flops), and before
-  il_mon registered the direction of an access and its spy done cause. None
-  of them has been repeated on the present RTL.
 - The CI disk peak was measured once, on commit 83fa841 with 1 proof job and
   2 simulation jobs, and gave 1.25 GiB in the repository (`make ci`). The
   suite has grown since from 55 to 112 top-level tests, runs with more jobs
@@ -192,11 +183,10 @@ untested or weak, with its reason. Failing tests are listed in
   them, which took 12,000 hold buffers, 36% more area, on the 2,655
   configuration outputs of il_ctl.
 - Power meets its limit with little margin. `make power` on the netlist of
-  commit 9653ce7 gives 39.2% against the 40% limit (17.762 mW over
-  45.325 mW). The 42 SRAM macros add 5.41 mW of leakage to both tests, 30% of
+  commit 7c7050a gives 39.0% against the 40% limit (17.805 mW over
+  45.646 mW). The 42 SRAM macros add 5.41 mW of leakage to both tests, 30% of
   the figure at 5% occupancy, and that leakage comes from the placeholder
-  Liberty files, which give every macro kind the same 128.9 µW. The later
-  il_lnk_rx resets have not been through `make power`.
+  Liberty files, which give every macro kind the same 128.9 µW.
 - The RAM macro mapping has no check of its own. It is simulated only as part
   of the whole netlist, in the `smoke` replays of `make gate` and the two tests
   of `make power`, so only their macro accesses are compared with the RTL.
