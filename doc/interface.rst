@@ -274,7 +274,9 @@ Only the last row is a port-level requirement.
      - 23 + w
    * - eg_find, jet_find, esum: last region column, jet column and sums
      - 40
-   * - obj_sort: sorted lists
+   * - jet_find: pile-up estimate P, Nq and fallback flag
+     - 42
+   * - obj_sort: sorted lists, pile-up subtracted
      - 49
    * - out_fmt: frame and CRC complete
      - 53
@@ -593,6 +595,76 @@ jet candidates are the jet positions that hold a jet, with key jet ET. Within
 each list a higher key comes first and equal keys are ordered by the lower
 region index or jet position first. The twelve e/γ and eight jet objects are the
 first entries of the ordered lists. An unused object is a word of zeros.
+With pile-up subtraction enabled, the jet objects are then changed as given in
+`Pile-up subtraction`_.
+
+Pile-up subtraction
+-------------------
+
+Pile-up subtraction is enabled for a crossing by ``PILEUP_CTRL.ENABLE`` in the
+configuration of that crossing. It is disabled after reset. While it is
+disabled, every jet object is as given in `Object selection`_, and P, Nq and the
+fallback flag are 0 in the frame, so the frame does not depend on the other
+pile-up settings.
+
+Quiet super-towers
+~~~~~~~~~~~~~~~~~~
+
+Every super-tower of the grid takes part, halo included: 144 in the full build
+and 9 in the reduced build. Super-tower (i, j) holds towers of columns 2j and
+2j + 1 of row pair i, which come from links (ROWS/2)·(2j mod 3) + i and
+(ROWS/2)·((2j + 1) mod 3) + i. A super-tower is excluded when one of these two
+links has the status CRC error, crossing mismatch, down or masked in the
+crossing (see `Link alignment and status`_). A link replaced by pattern
+injection is reported good and is not excluded. A super-tower that is not
+excluded is quiet when its sum S is less than ``PILEUP_CTRL.QUIET_THRESHOLD``.
+Nq is the number of quiet super-towers of the crossing and Σq the sum of their S.
+
+Estimate
+~~~~~~~~
+
+The pile-up of a jet window is
+
+   R(n) = (9 × 65536 + floor(n / 2)) div n, for n = 1 to the number of super-towers
+
+   P = (Σq × R(Nq) + 32768) >> 16
+
+which is nine times the mean S of the quiet super-towers, rounded. When Nq is
+less than ``PILEUP_CTRL.MIN_COUNT``, or Nq is 0, the estimate is not used: P is
+``PILEUP_FALLBACK`` and the fallback flag of the crossing is set. A
+``MIN_COUNT`` of 0 therefore acts as 1. Σq is at most 144 × 4094 and fits in
+20 bits, R(n) fits in 20 bits, the product is less than 2^32, and P is at most
+36,846, which fits in 16 bits. P, Nq and the fallback flag are sent in payload
+word 24 of every crossing (see `Object link payload`_).
+
+Jets
+~~~~
+
+Jets are found and ordered on the window sums W exactly as without
+subtraction, so the jet rule, the seed and the order do not change. Jet object k
+(0 to 7) is then taken from entry k of the ordered jet list:
+
+* when the entry's W is greater than P, the object has ET W − P, and its
+  position and saturation flag are those of the entry,
+* when W ≤ P, or there is no entry k, the object is a word of zeros.
+
+Because P is the same for every jet of a crossing, the jets that are dropped
+are the last ones of the list, and the result equals subtracting P from every
+jet, dropping those at or below zero and ordering the rest. Fewer than eight
+jets may be reported even when more than eight positions hold a jet.
+
+A jet whose window holds an excluded super-tower has the excluded flag set in
+its word. A window spans six tower columns, which come from all three links of
+each of its three row pairs, so the flag of the jet at super-tower (i, j) is
+set exactly when one of the nine links (ROWS/2)·m + i', with m 0 to 2 and i'
+from i − 1 to i + 1, is excluded. The ET of such a jet lacks the energy of the
+towers of that link and is still reduced by the full P, because P is one value
+for the crossing. A correction per window would change the order of the jets
+after they have been selected. The flag is 0 while subtraction is disabled.
+
+``ΣET``, Ex and Ey, the region codes, the readout and ``JET_RATE`` do not
+depend on pile-up subtraction. ``JET_RATE`` counts the jets found by the jet
+rule, before any is dropped.
 
 Object link payload
 -------------------
@@ -618,7 +690,8 @@ word (k mod 8) + 1 of object link floor(k / 8).
    * - 23
      - bad flags of links 0 to 31 in bits 31:0
    * - 24
-     - bad flags of links 32 to 35 in bits 3:0, other bits 0
+     - bad flags of links 32 to 35 in bits 3:0, pile-up P in bits 19:4, Nq in
+       bits 27:20, fallback flag in bit 28, bits 31:29 0
    * - 25 to 31
      - region codes, word 25 + m holding regions 10m to 10m + 9, region 10m + n
        in bits 3n + 2 to 3n, bits 31:30 0 (word 31 holds regions 60 to 63)
@@ -648,14 +721,17 @@ word (k mod 8) + 1 of object link floor(k / 8).
      - Field
    * - 31
      - valid
-   * - 30:26
+   * - 30:27
      - 0
+   * - 26
+     - excluded: the window holds a super-tower of a bad or masked link, with
+       pile-up subtraction enabled
    * - 25:20
      - jet position
    * - 19
      - saturated
    * - 18:0
-     - jet ET
+     - jet ET, W − P with pile-up subtraction enabled
 
 .. list-table:: Sum words
    :header-rows: 1
@@ -693,7 +769,8 @@ The output header status, the same on all four links, is:
      - self-check mode of the crossing's configuration
 
 In the reduced build the payload layout is the same, with one region code, at
-most one e/γ object and one jet, and nine link bad flags.
+most one e/γ object and one jet, and nine link bad flags. Word 24 carries P, Nq
+and the fallback flag in the same bits, and its bits 3:0 are 0.
 
 Configuration commit
 --------------------
@@ -900,6 +977,16 @@ committed at a resync).
      - group g in bit (g mod 32) of word floor(g / 32)
      - 0
      - geometry-mask groups
+   * - 0x01A0
+     - ``PILEUP_CTRL``
+     - 0 ``ENABLE``, 15:8 ``MIN_COUNT``, 27:16 ``QUIET_THRESHOLD``
+     - 0, 1, 16
+     - pile-up subtraction
+   * - 0x01A4
+     - ``PILEUP_FALLBACK``
+     - 15:0
+     - 0
+     - P of a crossing with fewer than ``MIN_COUNT`` quiet super-towers
    * - 0x0200 + 4η, η = 0 to 23
      - ``ROW_FACTOR[η]``
      - 9:0 EM factor, 25:16 HAD factor
@@ -1548,6 +1635,11 @@ seen at the ports, and each is kept by the unit named.
        registers load only when the flag is set, and a clear flag reads as
        zero. A kept super-tower also loads when its held flag is set, which
        clears the sum left by the previous crossing.
+   * - pile-up estimate (``il_jet_find``, ``il_obj_sort``)
+     - The quiet sum and count of a crossing load only with a beat that
+       changes them and only while subtraction is enabled for the crossing.
+       The table read, the product and the estimate load once per crossing,
+       and the estimate held for the subtraction loads only with a new one.
    * - energy sums (``il_esum``)
      - The cos and sin factors multiply the 16 core column sums of a
        crossing, never single towers. A tower below ``SUM_THRESHOLD`` or in

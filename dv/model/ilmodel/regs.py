@@ -53,6 +53,8 @@ SUM_THRESHOLD = 0x0168
 READOUT = 0x016C
 LINK_MASK = 0x0170
 GEOM_MASK = 0x0180
+PILEUP_CTRL = 0x01A0
+PILEUP_FALLBACK = 0x01A4
 ROW_FACTOR = 0x0200
 COL_FACTOR = 0x0280
 
@@ -109,6 +111,8 @@ def _shadow_table(geometry):
         table[link_mask(word)] = ((1 << min(links - 32 * word, 32)) - 1, 0)
     for word in range(-(-groups // 32)):
         table[geom_mask(word)] = ((1 << min(groups - 32 * word, 32)) - 1, 0)
+    table[PILEUP_CTRL] = (0x0FFF_FF01, 0x0010_0100)
+    table[PILEUP_FALLBACK] = (0xFFFF, 0)
     for row in range(geometry.rows):
         table[row_factor(row)] = (0x03FF_03FF, 0x03FF_03FF)
     for column in range(core):
@@ -142,6 +146,7 @@ NAMES = {
     DEFER_COUNT: "DEFER_COUNT", COMMIT_COUNT: "COMMIT_COUNT", REFUSED_COUNT: "REFUSED_COUNT",
     SCRATCH: "SCRATCH", QUIET_BOUND: "QUIET_BOUND", PLANE_CTRL: "PLANE_CTRL",
     JET_SEED: "JET_SEED", SUM_THRESHOLD: "SUM_THRESHOLD", READOUT: "READOUT",
+    PILEUP_CTRL: "PILEUP_CTRL", PILEUP_FALLBACK: "PILEUP_FALLBACK",
 }
 for _code in range(1, 7):
     NAMES[class_cfg(_code)] = f"CLASS_CFG[{_code}]"
@@ -250,6 +255,11 @@ class Settings:
         for word in range(-(-geo.GROUPS // 32)):
             groups |= shadow[geom_mask(word)] << (32 * word)
         self.geom_mask = np.array([bool(groups >> group & 1) for group in range(geo.GROUPS)])
+        pileup = shadow[PILEUP_CTRL]
+        self.pileup_enable = bool(pileup & 1)
+        self.pileup_min_count = pileup >> 8 & 0xFF
+        self.pileup_quiet = pileup >> 16 & 0xFFF
+        self.pileup_fallback = shadow[PILEUP_FALLBACK] & 0xFFFF
         self._tables = None
 
     def layer_tables(self):
