@@ -56,6 +56,7 @@ module il_l1calo
       .PLANES     (PLANES)
   ) region ();
   il_jet_if #(.JET_ROWS(CORE / 2)) jet ();
+  il_pileup_if pileup ();
   il_sum_if sum ();
   il_obj_if objects ();
 
@@ -136,11 +137,12 @@ module il_l1calo
       .COLS(COLS),
       .HALO(HALO)
   ) u_jet_find (
-      .clk  (clk),
-      .rst  (rst),
-      .cfg  (cfg.unit),
-      .tower(tower.sink),
-      .jet  (jet.source)
+      .clk   (clk),
+      .rst   (rst),
+      .cfg   (cfg.unit),
+      .tower (tower.sink),
+      .jet   (jet.source),
+      .pileup(pileup.source)
   );
 
   // energy sums
@@ -165,6 +167,7 @@ module il_l1calo
       .rst    (rst),
       .region (region.sink),
       .jet    (jet.sink),
+      .pileup (pileup.sink),
       .objects(objects.source)
   );
 

@@ -80,6 +80,15 @@ package il_pkg;
   localparam int unsigned WINDOW_ET_W = 19;
   localparam int unsigned JET_INDEX_W = 6;
 
+  // pile-up estimate
+  localparam int unsigned PILEUP_W = 16;
+  localparam int unsigned QUIET_COUNT_W = 8;
+  localparam int unsigned QUIET_SUM_W = 20;
+  localparam int unsigned RECIPROCAL_W = 20;
+  localparam int unsigned PILEUP_PRODUCT_W = 32;
+  localparam int unsigned RECIPROCAL_SHIFT = 16;
+  localparam int unsigned WINDOW_SUPER_TOWERS = 9;
+
   // sums
   localparam int unsigned SUM_THRESHOLD_W = 13;
   localparam int unsigned COLUMN_SUM_W = 17;
@@ -135,6 +144,10 @@ package il_pkg;
 
   // committed settings, sized for the full build
   typedef struct packed {
+    logic                                 pileup_enable;
+    logic [ET_W-1:0]                      pileup_quiet;
+    logic [QUIET_COUNT_W-1:0]             pileup_min_count;
+    logic [PILEUP_W-1:0]                  pileup_fallback;
     logic [CLASS_CODES-1:0][ET_W-1:0]     class_threshold;
     logic [CLASS_CODES-1:0]               class_electron;
     logic [ET_W-1:0]                      quiet_bound;
@@ -166,10 +179,18 @@ package il_pkg;
 
   typedef struct packed {
     logic                    valid;
+    logic                    excluded;
     logic [JET_INDEX_W-1:0]  position;
     logic                    saturated;
     logic [WINDOW_ET_W-1:0]  et;
   } jet_object_t;
+
+  // pile-up of one crossing, as sent in the frame
+  typedef struct packed {
+    logic                     fallback;
+    logic [QUIET_COUNT_W-1:0] quiet_count;
+    logic [PILEUP_W-1:0]      pileup;
+  } pileup_t;
 
   // register map, byte addresses
   localparam int unsigned APB_ADDR_W = 16;
@@ -196,6 +217,8 @@ package il_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_READOUT = 16'h016C;
   localparam logic [APB_ADDR_W-1:0] REG_LINK_MASK_BASE = 16'h0170;
   localparam logic [APB_ADDR_W-1:0] REG_GEOM_MASK_BASE = 16'h0180;
+  localparam logic [APB_ADDR_W-1:0] REG_PILEUP_CTRL = 16'h01A0;
+  localparam logic [APB_ADDR_W-1:0] REG_PILEUP_FALLBACK = 16'h01A4;
   localparam logic [APB_ADDR_W-1:0] REG_ROW_FACTOR_BASE = 16'h0200;
   localparam logic [APB_ADDR_W-1:0] REG_COL_FACTOR_BASE = 16'h0280;
   localparam logic [APB_ADDR_W-1:0] REG_MON_BASE = 16'h1000;

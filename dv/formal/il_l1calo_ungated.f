@@ -13,6 +13,7 @@ rtl/if/il_twr_if.sv
 rtl/if/il_col_if.sv
 rtl/if/il_eg_if.sv
 rtl/if/il_jet_if.sv
+rtl/if/il_pileup_if.sv
 rtl/if/il_sum_if.sv
 rtl/if/il_obj_if.sv
 

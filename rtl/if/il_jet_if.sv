@@ -9,6 +9,8 @@ interface il_jet_if #(
   logic [JET_ROWS-1:0]                         is_jet;
   logic [JET_ROWS-1:0][WINDOW_ET_W-1:0]        et;
   logic [JET_ROWS-1:0]                         saturated;
+  // window holds a super-tower of a bad or masked link, with subtraction on
+  logic [JET_ROWS-1:0]                         excluded;
 
   modport source(
       output tag,
@@ -16,7 +18,8 @@ interface il_jet_if #(
       output jet_col,
       output is_jet,
       output et,
-      output saturated
+      output saturated,
+      output excluded
   );
 
   modport sink(
@@ -25,6 +28,7 @@ interface il_jet_if #(
       input jet_col,
       input is_jet,
       input et,
-      input saturated
+      input saturated,
+      input excluded
   );
 endinterface

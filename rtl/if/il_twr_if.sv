@@ -21,6 +21,7 @@ interface il_twr_if #(
   // every tower_et of the column is 0
   logic [COLUMNS_PER_WORD-1:0]                            column_et_zero;
   logic [LINKS-1:0]                                       link_bad;
+  logic [LINKS-1:0]                                       link_masked;
 
   modport source(
       output tag,
@@ -35,7 +36,8 @@ interface il_twr_if #(
       output tower_nonzero,
       output column_eg_quiet,
       output column_et_zero,
-      output link_bad
+      output link_bad,
+      output link_masked
   );
 
   modport sink(
@@ -51,6 +53,7 @@ interface il_twr_if #(
       input tower_nonzero,
       input column_eg_quiet,
       input column_et_zero,
-      input link_bad
+      input link_bad,
+      input link_masked
   );
 endinterface

@@ -9,8 +9,9 @@ module il_jet_find
     input logic            clk,
     input logic            rst,
           il_cfg_if.unit   cfg,
-          il_twr_if.sink   tower,
-          il_jet_if.source jet
+          il_twr_if.sink      tower,
+          il_jet_if.source    jet,
+          il_pileup_if.source pileup
 );
 
   localparam int unsigned JET_COLS = (COLS - 2 * HALO) / 2;
@@ -356,5 +357,10 @@ module il_jet_find
       end
     end
   end
+
+  assign jet.excluded = '0;
+  assign pileup.valid = 1'b0;
+  assign pileup.tag = '0;
+  assign pileup.estimate = '0;
 
 endmodule

@@ -10,8 +10,9 @@ module il_obj_sort
     input logic            clk,
     input logic            rst,
           il_eg_if.sink    region,
-          il_jet_if.sink   jet,
-          il_obj_if.source objects
+          il_jet_if.sink      jet,
+          il_pileup_if.sink   pileup,
+          il_obj_if.source    objects
 );
 
   // sort entries: key (valid, ET, inverted index) on top, so a lower index wins a tie
@@ -178,5 +179,7 @@ module il_obj_sort
       end
     end
   end
+
+  assign objects.pileup = '0;
 
 endmodule

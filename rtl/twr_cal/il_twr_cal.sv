@@ -33,7 +33,7 @@ module il_twr_cal
   tag_t [STAGES-1:0] stage_tag;
   logic [STAGES-1:0][WORD_INDEX_W-1:0] stage_group;
   logic [STAGES-1:0][LINKS-1:0] stage_link_bad;
-  logic [STAGES-2:0][LINKS-1:0] stage_link_masked;
+  logic [STAGES-1:0][LINKS-1:0] stage_link_masked;
   logic outputs_stale;
 
   assign advance = {stage_valid[STAGES-2:0], column.valid};
@@ -94,8 +94,6 @@ module il_twr_cal
         if (advance[stage] && stage_link_bad[stage-1] != stage_link_bad[stage]) begin
           stage_link_bad[stage] <= stage_link_bad[stage-1];
         end
-      end
-      for (int stage = 1; stage < STAGES - 1; stage++) begin
         if (advance[stage] && stage_link_masked[stage-1] != stage_link_masked[stage]) begin
           stage_link_masked[stage] <= stage_link_masked[stage-1];
         end
@@ -293,5 +291,6 @@ module il_twr_cal
   assign tower.tag = stage_tag[STAGES-1];
   assign tower.group = stage_group[STAGES-1];
   assign tower.link_bad = stage_link_bad[STAGES-1];
+  assign tower.link_masked = stage_link_masked[STAGES-1];
 
 endmodule
