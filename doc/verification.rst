@@ -2497,7 +2497,13 @@ The rows were drawn by ``scripts/mutants.py --draw <unit>``, three a unit:
 ``shuf`` picks the lines among those that hold an operator of its fixed list
 (two control lines and one data line, or the other way round, in turn), and
 then the operator on each line. A unit already in the table is not drawn
-again, so later draws only add rows.
+again, so later draws only add rows. ``scripts/mutants.py --draw-changed
+<commit>`` adds rows on the RTL lines added or changed since a commit, across
+the units, control and data lines in turn (``--count``, five by default).
+Rows whose line has moved are followed with ``scripts/mutants.py --renumber
+<commit>``, which maps the line of each row through the change since the
+commit at which the table was last right and keeps a row only where the
+mapped line still holds its old text.
 
 The results are those of the mutants phase of the CI run named under
 `Tests`_ (``build/mutants/<id>/mutant.log``). Every unit testbench had passed

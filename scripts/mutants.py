@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import csv
+import difflib
 import os
 import re
 import shutil
@@ -238,13 +239,92 @@ def run_one(row, flags):
         prune(OUT / row["id"])
 
 
+def changed_lines(base):
+    """(file, line) of every RTL line added or changed since commit base."""
+    diff = subprocess.run(["git", "diff", "-U0", base, "--", "rtl"], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    lines, file = set(), None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            file = text[6:] if text.startswith("+++ b/") else None
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if hunk and file:
+            first, count = int(hunk[1]), int(hunk[2] or 1)
+            lines.update((file, number) for number in range(first, first + count))
+    return lines
+
+
+def draw_changed(base, count):
+    """Add count rows on the lines changed since base, across the units, control lines first."""
+    rows = read_tsv(TABLE)
+    next_id = 1 + max(int(row["id"][1:]) for row in rows)
+    taken = {(row["file"], int(row["line"])) for row in rows}
+    changed = changed_lines(base)
+    pool = [(unit, *entry) for unit in UNITS for entry in candidates(unit)
+            if (entry[0], entry[1]) in changed and (entry[0], entry[1]) not in taken]
+    if not pool:
+        raise SystemExit(f"error: no mutable line changed since {base}")
+    wanted = ["control" if index % 2 == 0 else "data" for index in range(count)]
+    picked = []
+    for kind in wanted:
+        choices = [entry for entry in shuffled(pool) if entry[3] == kind and entry not in picked]
+        if not choices:
+            choices = [entry for entry in shuffled(pool) if entry not in picked]
+        if choices:
+            picked.append(choices[0])
+    for unit, file, number, kind, names in picked:
+        name = shuffled(names)[0]
+        _, pattern, replacement = next(op for op in OPERATORS if op[0] == name)
+        old = (ROOT / file).read_text().splitlines()[number - 1]
+        new = re.sub(pattern, replacement, old, count=1)
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": file,
+                     "line": str(number), "operator": name, "old": old.strip(), "new": new.strip(),
+                     "test": f"unit/{unit}", "waiver": ""})
+        print(f"M{next_id:02d} {unit} {kind} {file}:{number} {name}")
+        next_id += 1
+    write_table(rows)
+
+
+def renumber(base):
+    """Follow rows whose line moved since commit base, where the table was last right."""
+    rows = read_tsv(TABLE)
+    for row in rows:
+        lines = (ROOT / row["file"]).read_text().splitlines()
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+            continue
+        before = subprocess.run(["git", "show", f"{base}:{row['file']}"], cwd=ROOT, capture_output=True,
+                                text=True, check=True).stdout.splitlines()
+        moved = None
+        for block in difflib.SequenceMatcher(None, before, lines, autojunk=False).get_matching_blocks():
+            if block.a < number <= block.a + block.size:
+                moved = number - block.a + block.b
+        if moved and lines[moved - 1].strip() == row["old"]:
+            print(f"{row['id']} {row['file']}: line {number} moved to {moved}")
+            row["line"] = str(moved)
+        else:
+            print(f"{row['id']} {row['file']}: line {number} changed, left as it is")
+    write_table(rows)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--draw", nargs="+", metavar="UNIT", help="add the rows of these units and stop")
+    parser.add_argument("--draw-changed", metavar="BASE",
+                        help="add rows on the RTL lines changed since commit BASE and stop")
+    parser.add_argument("--count", type=int, default=5, help="rows of --draw-changed")
+    parser.add_argument("--renumber", metavar="BASE",
+                        help="follow rows whose line moved since commit BASE and stop")
     parser.add_argument("--passed", type=Path, help="run only the units listed in this file")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--verilator-flags", default="", help="as given to run_tests.py")
     args = parser.parse_args()
+    if args.renumber:
+        renumber(args.renumber)
+        return 0
+    if args.draw_changed:
+        draw_changed(args.draw_changed, args.count)
+        return 0
     if args.draw:
         unknown = [unit for unit in args.draw if unit not in UNITS]
         if unknown:
