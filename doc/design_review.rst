@@ -303,7 +303,7 @@ word widths of every build held.
      - Severity
      - Fix
      - Covered by
-   * - P1
+   * - L1
      - The power budget does not close. OpenSTA charges the 1.345 pJ of a
        macro clock pin on both edges, so an access costs 2.69 pJ. At the
        measured 22.443 mW and 47.005 mW, the seven macros removed save
@@ -317,7 +317,7 @@ word widths of every build held.
        for at the same time.
      - ``make power`` on the netlist of commit 7c7050a: 39.0%, with
        6.85 mW in the macros at 5% against 8.54 mW before the change.
-   * - P2
+   * - L2
      - The macro rules sent every array wider than 34 bits to
        ``fakeram7_256x256``, so the 38-bit side array would have become eight
        wide macros, and the platform's simulation model of
@@ -330,7 +330,7 @@ word widths of every build held.
        and the ``smoke`` replays of ``make gate`` and the two tests of
        ``make power``, which run the netlist with ``syn/sim_models.v``
        against the RTL.
-   * - P3
+   * - L3
      - The ``fakeram7_2048x39`` Liberty file has the timing of the small side
        macro, so a read through the zero flags into a select of 1,024 bits is
        timed against placeholder figures only, and no layout places the macro.
@@ -342,7 +342,7 @@ word widths of every build held.
        layout size and meets setup and hold at both corners. Both use the
        placeholder figures, and no run times the path against real macro
        timing.
-   * - P4
+   * - L4
      - A word of 256 bits does not divide the rows of the reduced build (16
        bits) or the layout size (64 bits).
      - low
@@ -396,3 +396,68 @@ chosen, written into the specification and tested at the top level.
        copy cycle). A commit requested while the slot waits is copied in the
        cycle after its write completes, where no other APB access can
        complete, so the case does not arise there.
+
+Review of pile-up subtraction
+-----------------------------
+
+Pile-up subtraction was reviewed as a change of the architecture, by working
+the same kinds of case through its plan. The argument that subtracting after
+the sort equals subtracting before it, the widths of Σq, R, the product and P,
+and the latency of the estimator and the subtraction stage were recomputed and
+held. The cases below failed on the plan as first written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - Heavy pile-up leaves few super-towers under the quiet threshold. With a
+       minimum of 36 and 35 quiet super-towers, P fell from 225 to 0, so the
+       busiest crossings got no correction and every low jet passed.
+     - medium
+     - ``PILEUP_FALLBACK``, committed like the other settings, is used when
+       Nq is below ``MIN_COUNT``, and the fallback flag of word 24 says so.
+     - PENDING_P1
+   * - P2
+     - A masked or bad link reads as empty towers on the tower stream. With
+       six halo links masked, 24 dead super-towers counted as quiet with
+       S = 0 and P fell by a sixth in every crossing.
+     - medium
+     - The link flags of each crossing travel to il_jet_find with its tag,
+       outside the data gating, and a super-tower with a tower of a bad or
+       masked link is excluded.
+     - PENDING_P2
+   * - P3
+     - A jet beside a dead link has fewer live super-towers in its window but
+       gets the full P, so a jet of W 160 at the core edge beside a dead row
+       was dropped with P 180.
+     - medium
+     - None per window, because a correction by the live count would reorder
+       the jets after the sort, and sorting after the estimate does not fit
+       54 cycles. Such a jet carries the excluded flag, the specification
+       states the effect, and the README lists it as a known limit.
+     - PENDING_P3
+   * - P4
+     - With subtraction disabled and a quiet threshold left programmed, word
+       24 carried Nq, so frames and their CRC differed from those of the chip
+       without the feature.
+     - medium
+     - P, Nq and the fallback flag are 0 in the frame while subtraction is
+       disabled, and so is the excluded flag of every jet.
+     - PENDING_P4
+   * - P5
+     - P of crossing N is ready after the jets of N have left il_jet_find, so
+       a P sent with the tag of the jet stream met the tag of crossing N + 1.
+       A resync that enables subtraction would then correct crossing k with
+       the new bank while its seeds came from the old one.
+     - medium
+     - The tag is captured with the last super-tower column and travels with
+       Σq and Nq, the settings are read with its epoch, P leaves as its own
+       field with its own valid and tag, and il_obj_sort applies it only to
+       the list of the same crossing, under a bound assertion.
+     - PENDING_P5
