@@ -1227,7 +1227,9 @@ from the specification, and binds the unit's checker modules.
        and drain, ``BCID`` and ``SLOT_INDEX`` read in every cycle from the
        last drained slot through the stop cycle, a crossing-zero in it and
        the next start, clears meeting increments, ``irq``, counter
-       saturation, then random traffic from three seeds
+       saturation, ``PILEUP_CTRL`` and ``PILEUP_FALLBACK`` (reset, strobes,
+       refusal, commit into both banks and into the idle bank, reads while
+       waiting and running), then random traffic from three seeds
      - every output in every cycle against the cycle model
        ``tb_ctl_model.sv``
      - passed

@@ -30,6 +30,8 @@ package il_ctl_pkg;
   localparam word_addr_t WORD_READOUT = word_addr_t'(REG_READOUT >> 2);
   localparam word_addr_t WORD_LINK_MASK_BASE = word_addr_t'(REG_LINK_MASK_BASE >> 2);
   localparam word_addr_t WORD_GEOM_MASK_BASE = word_addr_t'(REG_GEOM_MASK_BASE >> 2);
+  localparam word_addr_t WORD_PILEUP_CTRL = word_addr_t'(REG_PILEUP_CTRL >> 2);
+  localparam word_addr_t WORD_PILEUP_FALLBACK = word_addr_t'(REG_PILEUP_FALLBACK >> 2);
   localparam word_addr_t WORD_ROW_FACTOR_BASE = word_addr_t'(REG_ROW_FACTOR_BASE >> 2);
   localparam word_addr_t WORD_COL_FACTOR_BASE = word_addr_t'(REG_COL_FACTOR_BASE >> 2);
 
@@ -42,6 +44,9 @@ package il_ctl_pkg;
   localparam int unsigned READOUT_WINDOW_LSB = 16;
   localparam int unsigned HAD_FACTOR_LSB = 16;
   localparam int unsigned SIN_FACTOR_LSB = 16;
+  localparam int unsigned PILEUP_ENABLE_BIT = 0;
+  localparam int unsigned PILEUP_MIN_COUNT_LSB = 8;
+  localparam int unsigned PILEUP_QUIET_LSB = 16;
 
   // reset values
   localparam int unsigned CLASS_THRESHOLD_STEP = 16;
@@ -53,6 +58,8 @@ package il_ctl_pkg;
   localparam int unsigned FACTOR_RESET = 1023;
   localparam int unsigned READOUT_LATENCY_RESET = 100;
   localparam int unsigned READOUT_WINDOW_RESET = 1;
+  localparam int unsigned PILEUP_MIN_COUNT_RESET = 1;
+  localparam int unsigned PILEUP_QUIET_RESET = 16;
 
   function automatic cfg_t cfg_reset_value();
     cfg_t value;
@@ -71,6 +78,8 @@ package il_ctl_pkg;
     value.plane_enable = '1;
     value.selfcheck_threshold = CLASS_W'(SELFCHECK_THRESHOLD_RESET);
     value.jet_seed = SUPER_ET_W'(JET_SEED_RESET);
+    value.pileup_min_count = QUIET_COUNT_W'(PILEUP_MIN_COUNT_RESET);
+    value.pileup_quiet = ET_W'(PILEUP_QUIET_RESET);
     for (int row = 0; row < FULL_ROWS; row++) begin
       value.em_factor[row]  = FACTOR_W'(FACTOR_RESET);
       value.had_factor[row] = FACTOR_W'(FACTOR_RESET);

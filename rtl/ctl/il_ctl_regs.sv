@@ -163,6 +163,16 @@ module il_ctl_regs
       shadow_view[LATENCY_W-1:0] = shadow_q.readout_latency;
       shadow_view[READOUT_WINDOW_LSB+:WINDOW_W] = shadow_q.readout_window;
     end
+    if (word == WORD_PILEUP_CTRL) begin
+      shadow_hit = 1'b1;
+      shadow_view[PILEUP_ENABLE_BIT] = shadow_q.pileup_enable;
+      shadow_view[PILEUP_MIN_COUNT_LSB+:QUIET_COUNT_W] = shadow_q.pileup_min_count;
+      shadow_view[PILEUP_QUIET_LSB+:ET_W] = shadow_q.pileup_quiet;
+    end
+    if (word == WORD_PILEUP_FALLBACK) begin
+      shadow_hit = 1'b1;
+      shadow_view[PILEUP_W-1:0] = shadow_q.pileup_fallback;
+    end
     for (int i = 0; i < LINK_MASK_WORDS; i++) begin
       if (word == WORD_LINK_MASK_BASE + word_addr_t'(i)) begin
         shadow_hit = 1'b1;
@@ -245,6 +255,14 @@ module il_ctl_regs
       if (word == WORD_READOUT) begin
         shadow_d.readout_latency = merged[LATENCY_W-1:0];
         shadow_d.readout_window  = merged[READOUT_WINDOW_LSB+:WINDOW_W];
+      end
+      if (word == WORD_PILEUP_CTRL) begin
+        shadow_d.pileup_enable = merged[PILEUP_ENABLE_BIT];
+        shadow_d.pileup_min_count = merged[PILEUP_MIN_COUNT_LSB+:QUIET_COUNT_W];
+        shadow_d.pileup_quiet = merged[PILEUP_QUIET_LSB+:ET_W];
+      end
+      if (word == WORD_PILEUP_FALLBACK) begin
+        shadow_d.pileup_fallback = merged[PILEUP_W-1:0];
       end
       for (int link = 0; link < FULL_LINKS; link++) begin
         if (word == WORD_LINK_MASK_BASE + word_addr_t'(link / APB_DATA_W)) begin

@@ -35,6 +35,8 @@ module tb_ctl
   localparam int JET_SEED = 'h0164;
   localparam int SUM_THRESHOLD = 'h0168;
   localparam int READOUT = 'h016C;
+  localparam int PILEUP_CTRL = 'h01A0;
+  localparam int PILEUP_FALLBACK = 'h01A4;
 
   function automatic int class_cfg(input int c);
     return 'h0100 + 4 * (c - 1);
@@ -436,6 +438,7 @@ module tb_ctl
     if (address == PLANE_CTRL) return 32'h0001_003F;
     if (address == JET_SEED) return 32;
     if (address == READOUT) return 32'h0001_0064;
+    if (address == PILEUP_CTRL) return 32'h0010_0100;
     if (address >= 'h0200 && address <= 'h025C) return 32'h03FF_03FF;
     return 0;
   endfunction
@@ -456,6 +459,8 @@ module tb_ctl
     if (address == link_mask(1)) return 32'h0000_000F;
     if (address >= 'h0180 && address <= 'h018C) return 32'hFFFF_FFFF;
     if (address == geom_mask(4)) return 32'h0000_FFFF;
+    if (address == PILEUP_CTRL) return 32'h0FFF_FF01;
+    if (address == PILEUP_FALLBACK) return 32'h0000_FFFF;
     if (address >= 'h0200 && address <= 'h025C) return 32'h03FF_03FF;
     if (address >= 'h0280 && address <= 'h02BC) return 32'h0FFF_0FFF;
     return 0;
@@ -475,6 +480,8 @@ module tb_ctl
     shadow_addresses.push_back(READOUT);
     for (int i = 0; i < 2; i++) shadow_addresses.push_back(link_mask(i));
     for (int i = 0; i < 5; i++) shadow_addresses.push_back(geom_mask(i));
+    shadow_addresses.push_back(PILEUP_CTRL);
+    shadow_addresses.push_back(PILEUP_FALLBACK);
     for (int row = 0; row < 24; row++) shadow_addresses.push_back(row_factor(row));
     for (int c = 0; c < 16; c++) shadow_addresses.push_back(col_factor(c));
     control_addresses = '{
@@ -517,6 +524,10 @@ module tb_ctl
     for (int group = 0; group < 144; group++) begin
       result.geom_mask[group] = value[geom_mask(group/32)][group%32];
     end
+    result.pileup_enable = value[PILEUP_CTRL][0];
+    result.pileup_min_count = value[PILEUP_CTRL][15:8];
+    result.pileup_quiet = value[PILEUP_CTRL][27:16];
+    result.pileup_fallback = value[PILEUP_FALLBACK][15:0];
     for (int row = 0; row < 24; row++) begin
       result.em_factor[row]  = value[row_factor(row)][9:0];
       result.had_factor[row] = value[row_factor(row)][25:16];
@@ -595,6 +606,7 @@ module tb_ctl
     test_clear_with_increment();
     test_irq();
     test_counter_saturation();
+    test_pileup_registers();
     foreach (seeds[i]) test_random(seeds[i]);
 
     step(4);

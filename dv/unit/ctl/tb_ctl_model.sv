@@ -129,6 +129,10 @@ module tb_ctl_model
     value.selfcheck = 1'b0;
     value.selfcheck_threshold = 3'd1;
     value.jet_seed = 15'd32;
+    value.pileup_enable = 1'b0;
+    value.pileup_min_count = 8'd1;
+    value.pileup_quiet = 12'd16;
+    value.pileup_fallback = 16'd0;
     value.sum_threshold = 13'd0;
     for (int row = 0; row < 24; row++) begin
       value.em_factor[row]  = 10'd1023;
@@ -181,6 +185,12 @@ module tb_ctl_model
         int group = 32 * ((address - 'h180) / 4) + bit_index;
         if (group < 144) data[bit_index] = value.geom_mask[group];
       end
+    end else if (address == 'h1A0) begin
+      data[0] = value.pileup_enable;
+      data[15:8] = value.pileup_min_count;
+      data[27:16] = value.pileup_quiet;
+    end else if (address == 'h1A4) begin
+      data[15:0] = value.pileup_fallback;
     end else if (address >= 'h200 && address <= 'h25C) begin
       data[9:0]   = value.em_factor[(address-'h200)/4];
       data[25:16] = value.had_factor[(address-'h200)/4];
@@ -226,6 +236,12 @@ module tb_ctl_model
         int group = 32 * ((address - 'h180) / 4) + bit_index;
         if (group < 144) next.geom_mask[group] = data[bit_index];
       end
+    end else if (address == 'h1A0) begin
+      next.pileup_enable = data[0];
+      next.pileup_min_count = data[15:8];
+      next.pileup_quiet = data[27:16];
+    end else if (address == 'h1A4) begin
+      next.pileup_fallback = data[15:0];
     end else if (address >= 'h200 && address <= 'h25C) begin
       next.em_factor[(address-'h200)/4]  = data[9:0];
       next.had_factor[(address-'h200)/4] = data[25:16];

@@ -129,6 +129,8 @@ task automatic test_unmapped_and_read_only();
       'h0178,
       'h017C,
       'h0194,
+      'h019C,
+      'h01A8,
       'h01FC,
       'h0260,
       'h027C,
@@ -1015,6 +1017,94 @@ task automatic test_counter_saturation();
   expect_register(COMMIT_COUNT, 32'hFFFF_FFFF);
   write_register(COMMIT_COUNT, 0);
   expect_register(COMMIT_COUNT, 0);
+endtask
+
+task automatic test_pileup_registers();
+  logic [31:0] control_value;
+  logic [31:0] fallback_value;
+  cfg_t first;
+  cfg_t second;
+  int unsigned k;
+  test_name = "pile-up registers";
+  reset_dut();
+  shadow_reset_values();
+
+  // reset values, fields of both banks
+  expect_register(PILEUP_CTRL, 32'h0010_0100);
+  expect_register(PILEUP_FALLBACK, 32'h0);
+  for (int b = 0; b < 2; b++) begin
+    check(cfg.bank[b].pileup_enable === 1'b0 && cfg.bank[b].pileup_min_count === 8'd1 &&
+              cfg.bank[b].pileup_quiet === 12'd16 && cfg.bank[b].pileup_fallback === 16'd0,
+          $sformatf("bank %0d pile-up fields at reset", b));
+  end
+
+  // byte strobes
+  control_value = 32'h0010_0100;
+  fallback_value = 32'h0;
+  for (int strobe = 0; strobe < 16; strobe++) begin
+    logic [31:0] data = 32'h9E5A_C3F1 ^ (32'h1111_1111 * strobe);
+    write_register(PILEUP_CTRL, data, 4'(strobe));
+    control_value = merge(control_value, data, 4'(strobe)) & writable_bits(PILEUP_CTRL);
+    expect_register(PILEUP_CTRL, control_value);
+    write_register(PILEUP_FALLBACK, ~data, 4'(strobe));
+    fallback_value = merge(fallback_value, ~data, 4'(strobe)) & writable_bits(PILEUP_FALLBACK);
+    expect_register(PILEUP_FALLBACK, fallback_value);
+  end
+
+  // commit while stopped fills both banks
+  write_register(PILEUP_CTRL, 32'hFFFF_FFFF);
+  write_register(PILEUP_FALLBACK, 32'hFFFF_FFFF);
+  shadow_value[PILEUP_CTRL] = 32'h0FFF_FF01;
+  shadow_value[PILEUP_FALLBACK] = 32'h0000_FFFF;
+  first = cfg_of(shadow_value);
+  write_register(CTRL, 32'h1);
+  step(2);
+  check(cfg.bank[0] === first && cfg.bank[1] === first,
+        "commit while stopped did not copy the pile-up fields into both banks");
+  check(cfg.bank[0].pileup_enable === 1'b1 && cfg.bank[0].pileup_min_count === 8'hFF &&
+            cfg.bank[0].pileup_quiet === 12'hFFF && cfg.bank[0].pileup_fallback === 16'hFFFF,
+        "pile-up fields of bank 0 after a commit while stopped");
+  expect_register(PILEUP_CTRL, 32'h0FFF_FF01);
+  expect_register(PILEUP_FALLBACK, 32'h0000_FFFF);
+
+  // reads while the slot runs
+  t0 = cycle + 1;
+  command(t0, CZ);
+  step(3);
+  write_register(PILEUP_CTRL, 32'h0123_4501);
+  write_register(PILEUP_FALLBACK, 32'h0000_1234);
+  expect_register(PILEUP_CTRL, 32'h0123_4501);
+  expect_register(PILEUP_FALLBACK, 32'h0000_1234);
+  shadow_value[PILEUP_CTRL] = 32'h0123_4501;
+  shadow_value[PILEUP_FALLBACK] = 32'h0000_1234;
+  second = cfg_of(shadow_value);
+  check(cfg.bank[0] === first && cfg.bank[1] === first, "a shadow write reached a bank");
+
+  // refused while the commit is requested
+  write_register(CTRL, 32'h1);
+  write_register(PILEUP_CTRL, 32'h0000_0000, 4'hF, 1'b1);
+  write_register(PILEUP_CTRL, 32'h0000_0000, 4'b0001, 1'b1);
+  write_register(PILEUP_FALLBACK, 32'h0000_0000, 4'b0010, 1'b1);
+  write_register(PILEUP_FALLBACK, 32'hFFFF_FFFF, 4'b0000, 1'b1);
+  expect_register(PILEUP_CTRL, 32'h0123_4501);
+  expect_register(PILEUP_FALLBACK, 32'h0000_1234);
+  expect_register(REFUSED_COUNT, 4);
+  expect_register(STATUS, 32'h9);
+
+  // commit at a resync into the idle bank
+  k = current_slot() + 2;
+  command(t(k), RESYNC);
+  wait_until(t(k) + 3);
+  check(cfg.bank[1] === second, "bank 1 does not hold the pile-up settings of the commit");
+  check(cfg.bank[0] === first, "bank 0 changed by the commit");
+  expect_register(STATUS, 32'h21);
+  expect_register(COMMIT_COUNT, 2);
+  expect_register(REFUSED_COUNT, 4);
+  write_register(PILEUP_CTRL, 32'h0000_0000);
+  write_register(PILEUP_FALLBACK, 32'h0000_0000);
+  expect_register(PILEUP_CTRL, 32'h0);
+  expect_register(PILEUP_FALLBACK, 32'h0);
+  check(cfg.bank[1] === second && cfg.bank[0] === first, "a write after the commit reached a bank");
 endtask
 
 // random traffic on the bus and the fast-command port, checked by the model
