@@ -1763,6 +1763,11 @@ Every task also ran at the depth of the fifth column with ``make formal
 JOBS=2`` (``FORMAL_DEPTH=full``) and the same limit on commit 7c7050a. All 27
 passed in 762 s of wall time and 1,499 s of processor time.
 
+The ``ctl_commit`` tasks ``bit1291``, ``bit1307`` and ``bit1327`` probe the
+pile-up settings and were added after that run, so they have not run in CI or
+in ``make formal``. Their results with ``FORMAL_DEPTH=ci bash scripts/formal.sh
+dv/formal/ctl_commit.sby`` are given under `Commit`_.
+
 A bounded task passes when no assertion fails up to its depth, an unbounded
 task is proved, and a cover task passes when every cover statement is reached.
 ``build/formal/results.tsv`` gives the processor time of each task.
@@ -1867,6 +1872,30 @@ task is proved, and a cover task passes when every cover statement is reached.
      - unbounded
      - proved
      - proved
+   * - ``ctl_commit`` ``bit1291``
+     - ``il_ctl_harness``
+     - the same for bit 1291
+     - abc pdr
+     - unbounded
+     - unbounded
+     - not run
+     - not run
+   * - ``ctl_commit`` ``bit1307``
+     - ``il_ctl_harness``
+     - the same for bit 1307
+     - abc pdr
+     - unbounded
+     - unbounded
+     - not run
+     - not run
+   * - ``ctl_commit`` ``bit1327``
+     - ``il_ctl_harness``
+     - the same for bit 1327
+     - abc pdr
+     - unbounded
+     - unbounded
+     - not run
+     - not run
    * - ``ro_order`` ``bmc``
      - ``il_ro_buf_harness``
      - readout in order, nothing lost or duplicated, dropped flag at every gap, header slot and W
@@ -2138,17 +2167,54 @@ the shadow does not change between the request and the copy, that a commit
 while stopped fills both banks and that the first crossing after a running
 commit has the other epoch and reads a bank equal to the shadow as requested.
 
-The settings record ``cfg_t`` has 1,291 bits. The bounded task compares one bit
+The settings record ``cfg_t`` has 1,328 bits. The bounded task compares one bit
 chosen by the solver. Each unbounded task compares one fixed bit:
 ``readout_window[0]`` (bit 0), ``link_mask[0]`` (bit 11), ``selfcheck``
-(bit 1086) and the top bit of ``class_threshold[5]`` (bit 1290). All bits of a
-bank are written together, so the timing assertions hold for the whole bank
-in the unbounded tasks, while the copy assertions are unbounded only for those
-four bits.
+(bit 1086), the top bit of ``class_threshold[5]`` (bit 1290),
+``pileup_fallback[0]`` (bit 1291), ``pileup_min_count[0]`` (bit 1307, reset
+value 1) and ``pileup_enable`` (bit 1327, the top bit). All bits of a bank are
+written together, so the timing assertions hold for the whole bank in the
+unbounded tasks, while the copy assertions are unbounded only for those seven
+bits.
 
 A request written while one is pending is taken by that commit. A running
 commit clears ``COMMIT_REQUEST`` one cycle before the bank is written, so a
 request written in that cycle is a new one.
+
+The tasks of ``ctl_commit`` were run again on the 1,328-bit record with
+``FORMAL_DEPTH=ci bash scripts/formal.sh dv/formal/ctl_commit.sby``, one task
+at a time. All eight passed in 484 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Result
+     - Time (s)
+   * - ``bmc``, depth 24
+     - passed
+     - 180
+   * - ``bit0``
+     - proved
+     - 41
+   * - ``bit11``
+     - proved
+     - 36
+   * - ``bit1086``
+     - proved
+     - 41
+   * - ``bit1290``
+     - proved
+     - 50
+   * - ``bit1291``
+     - proved
+     - 33
+   * - ``bit1307``
+     - proved
+     - 54
+   * - ``bit1327``
+     - proved
+     - 43
 
 Monitoring
 ~~~~~~~~~~
@@ -2547,7 +2613,7 @@ in its test phase, so every row ran.
      - killed
    * - M06
      - ctl
-     - ``il_ctl_regs.sv:215``
+     - ``il_ctl_regs.sv:225``
      - lt-to-le
      - ``unit/ctl``
      - killed
@@ -2919,10 +2985,35 @@ and counts as not hit.
      - ``il_l1calo``
      - ``irq`` high
      - hit
+   * - ``pileup_fallback_used``
+     - ``il_l1calo``
+     - a pile-up estimate with the fallback flag set, because Nq is below
+       ``PILEUP_CTRL.MIN_COUNT``
+     - not run
+   * - ``pileup_largest_estimate``
+     - ``il_l1calo``
+     - an estimate (fallback flag clear) of P = 36,846, nine times 4094
+     - not run
+   * - ``pileup_jet_dropped``
+     - ``il_l1calo``
+     - a crossing with subtraction enabled in its bank that reports fewer jets
+       than the lesser of eight and the number found, so an entry of the
+       ordered list had W ≤ P
+     - not run
+   * - ``pileup_excluded_jet``
+     - ``il_l1calo``
+     - a reported jet object with the excluded flag set
+     - not run
 
 Verilator does not check the sequence operators ``or``, ``within`` and
 ``[->N]``, so every point is a single expression, with a state register in the
-cover module where a history is needed (``link_realigned``).
+cover module where a history is needed (``link_realigned``, and
+``pileup_jet_dropped``, which counts the jets of each crossing on the jet
+interface by the two low bits of the slot index).
+
+The four pile-up points are written on the ``pileup``, ``jet``, ``objects``
+and ``cfg`` interfaces of ``il_l1calo`` and do not read unit internals. They
+were added after the coverage run given below and have not been measured.
 
 Results
 ~~~~~~~

@@ -7,6 +7,9 @@ bit0 pdr
 bit11 pdr
 bit1086 pdr
 bit1290 pdr
+bit1291 pdr
+bit1307 pdr
+bit1327 pdr
 
 [options]
 bmc: mode bmc
@@ -27,6 +30,9 @@ bit0: read_slang -D PROBE_BIT=0 -f ctl_commit.f
 bit11: read_slang -D PROBE_BIT=11 -f ctl_commit.f
 bit1086: read_slang -D PROBE_BIT=1086 -f ctl_commit.f
 bit1290: read_slang -D PROBE_BIT=1290 -f ctl_commit.f
+bit1291: read_slang -D PROBE_BIT=1291 -f ctl_commit.f
+bit1307: read_slang -D PROBE_BIT=1307 -f ctl_commit.f
+bit1327: read_slang -D PROBE_BIT=1327 -f ctl_commit.f
 prep -top il_ctl_harness
 
 [files]

@@ -58,6 +58,8 @@ module il_ctl_counter_prop
         || word == word_t'(REG_READOUT >> 2)
         || (word >= word_t'(REG_LINK_MASK_BASE >> 2) && word < word_t'(REG_LINK_MASK_BASE >> 2) + 2)
         || (word >= word_t'(REG_GEOM_MASK_BASE >> 2) && word < word_t'(REG_GEOM_MASK_BASE >> 2) + 5)
+        || word == word_t'(REG_PILEUP_CTRL >> 2)
+        || word == word_t'(REG_PILEUP_FALLBACK >> 2)
         || (word >= word_t'(REG_ROW_FACTOR_BASE >> 2) && word < word_t'(REG_ROW_FACTOR_BASE >> 2) + 24)
         || (word >= word_t'(REG_COL_FACTOR_BASE >> 2) && word < word_t'(REG_COL_FACTOR_BASE >> 2) + 16);
   endfunction
