@@ -4,17 +4,16 @@ module il_jet_find
     parameter int unsigned ROWS = FULL_ROWS,
     parameter int unsigned COLS = FULL_COLS,
     parameter int unsigned HALO = FULL_HALO,
-    localparam int unsigned JET_ROWS = (ROWS - 2 * HALO) / 2
+    localparam int unsigned JET_ROWS = (ROWS - 2 * HALO) / 2,
+    localparam int unsigned JET_COLS = (COLS - 2 * HALO) / 2
 ) (
-    input logic            clk,
-    input logic            rst,
-          il_cfg_if.unit   cfg,
+    input logic               clk,
+    input logic               rst,
+          il_cfg_if.unit      cfg,
           il_twr_if.sink      tower,
           il_jet_if.source    jet,
           il_pileup_if.source pileup
 );
-
-  localparam int unsigned JET_COLS = (COLS - 2 * HALO) / 2;
 
   // the core super-towers and one ring of halo around them are kept
   localparam int unsigned FIRST_ROW = HALO / 2 - 1;
@@ -358,9 +357,75 @@ module il_jet_find
     end
   end
 
-  assign jet.excluded = '0;
-  assign pileup.valid = 1'b0;
-  assign pileup.tag = '0;
-  assign pileup.estimate = '0;
+  // links of each kept row pair, with subtraction enabled for the crossing
+  logic [KEPT_ROWS-1:0] pair_excluded;
+  logic [KEPT_ROWS-1:0] step_excluded;
+  logic [ JET_ROWS-1:0] window_excluded;
+  logic [ JET_ROWS-1:0] span_excluded;
+  logic                 start_enable;
+
+  assign start_enable = cfg.bank[tower.tag.epoch].pileup_enable;
+
+  always_comb begin
+    for (int unsigned row = 0; row < KEPT_ROWS; row++) begin
+      pair_excluded[row] = 1'b0;
+      for (int unsigned position = 0; position < COLUMNS_PER_WORD; position++) begin
+        pair_excluded[row] |= tower.link_bad[ROWS/2*position+FIRST_ROW+row] ||
+            tower.link_masked[ROWS/2*position+FIRST_ROW+row];
+      end
+    end
+  end
+
+  // a window spans six tower columns and so all three links of each of its row pairs
+  always_comb begin
+    for (int unsigned row = 0; row < JET_ROWS; row++) begin
+      span_excluded[row] = |step_excluded[row+:3];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      step_excluded <= '0;
+    end else if (start && (start_enable || step_excluded != '0)) begin
+      step_excluded <= start_enable ? pair_excluded : '0;
+    end
+  end
+
+  // the next crossing may start before the last window of this one
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      window_excluded <= '0;
+    end else if (step_active && step == STEP_W'(1) &&
+                 (step_excluded != '0 || window_excluded != '0)) begin
+      window_excluded <= span_excluded;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      jet.excluded <= '0;
+    end else begin
+      for (int unsigned row = 0; row < JET_ROWS; row++) begin
+        if (window_valid && found[row]) begin
+          jet.excluded[row] <= window_excluded[row];
+        end
+      end
+    end
+  end
+
+  // pile-up estimate, presented at t(N) + 42 with group 7 at t(N) + 31
+  localparam int unsigned PILEUP_DELAY = 11;
+
+  il_jet_find_pileup #(
+      .ROWS (ROWS),
+      .COLS (COLS),
+      .DELAY(PILEUP_DELAY)
+  ) u_pileup (
+      .clk   (clk),
+      .rst   (rst),
+      .cfg   (cfg),
+      .tower (tower),
+      .pileup(pileup)
+  );
 
 endmodule

@@ -3,7 +3,9 @@ module il_jet_find_chk
 #(
     parameter int unsigned JET_ROWS = 8,
     parameter int unsigned JET_COLS = 8,
-    parameter int unsigned FIRST_BEAT_DELAY = 5
+    parameter int unsigned FIRST_BEAT_DELAY = 5,
+    parameter int unsigned PILEUP_DELAY = 11,
+    parameter int unsigned SUPER_TOWERS = 144
 ) (
     input logic                                     clk,
     input logic                                     rst,
@@ -15,7 +17,14 @@ module il_jet_find_chk
     input tag_t                                     jet_tag,
     input logic [    JET_ROWS-1:0]                  is_jet,
     input logic [    JET_ROWS-1:0][WINDOW_ET_W-1:0] jet_et,
-    input logic [    JET_ROWS-1:0]                  jet_saturated
+    input logic [    JET_ROWS-1:0]                  jet_saturated,
+    input logic [    JET_ROWS-1:0]                  jet_excluded,
+    input logic                                     pileup_valid,
+    input tag_t                                     pileup_tag,
+    input pileup_t                                  pileup_estimate,
+    input logic [               1:0]                pileup_enable,
+    input logic [               1:0][QUIET_COUNT_W-1:0] pileup_min_count,
+    input logic [               1:0][PILEUP_W-1:0]  pileup_fallback
 );
 
   // group 0 is presented at t(N) + 24 and the last jet column is due by t(N) + 40
@@ -27,6 +36,14 @@ module il_jet_find_chk
         FIRST_BEAT_DELAY + JET_COLS - 1,
         LAST_BEAT_BUDGET
     );
+  end
+
+  // group 7 is presented at t(N) + 31 and the estimate is due by t(N) + 42
+  localparam int unsigned FINAL_GROUP = PAYLOAD_WORDS - 1;
+  localparam int unsigned PILEUP_BUDGET = 11;
+
+  if (PILEUP_DELAY < 2 || PILEUP_DELAY > PILEUP_BUDGET) begin : g_pileup_budget
+    $error("estimate %0d cycles after group 7, budget %0d", PILEUP_DELAY, PILEUP_BUDGET);
   end
 
   // group 0 beats in flight
@@ -173,11 +190,11 @@ module il_jet_find_chk
 
     // a row loads its ET and saturation on a jet only, and holds them otherwise
     logic jet_load;
-    logic [WINDOW_ET_W:0] jet_data;
-    logic [WINDOW_ET_W:0] last_jet_data;
+    logic [WINDOW_ET_W+1:0] jet_data;
+    logic [WINDOW_ET_W+1:0] last_jet_data;
 
     assign jet_load = jet_valid && is_jet[row];
-    assign jet_data = {jet_et[row], jet_saturated[row]};
+    assign jet_data = {jet_et[row], jet_saturated[row], jet_excluded[row]};
 
     always_ff @(posedge clk) begin
       last_jet_data <= jet_data;
@@ -186,15 +203,84 @@ module il_jet_find_chk
     jet_hold :
     assert property (@(posedge clk) disable iff (rst)
         !jet_load && !last_rst |-> jet_data == last_jet_data)
-    else $error("ET or saturation of row %0d changed without a jet", row);
+    else $error("ET, saturation or excluded flag of row %0d changed without a jet", row);
+
+    excluded_only_enabled :
+    assert property (@(posedge clk) disable iff (rst)
+        jet_load && jet_excluded[row] |-> pileup_enable[jet_tag.epoch])
+    else $error("jet in row %0d excluded with subtraction disabled", row);
   end
+
+  // final beats in flight
+  logic [PILEUP_DELAY-1:0] finished;
+  tag_t                    finished_tag[PILEUP_DELAY];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      finished <= '0;
+    end else begin
+      finished <= {finished[PILEUP_DELAY-2:0], tower_valid && tower_group == WORD_INDEX_W'(FINAL_GROUP)};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    finished_tag[0] <= tower_tag;
+    for (int unsigned stage = 1; stage < PILEUP_DELAY; stage++) begin
+      finished_tag[stage] <= finished_tag[stage-1];
+    end
+  end
+
+  // one estimate per crossing, at a fixed cycle, with the tag of its tower and jet beats
+  pileup_on_time :
+  assert property (@(posedge clk) disable iff (rst)
+      finished[PILEUP_DELAY-1] |-> pileup_valid && pileup_tag == finished_tag[PILEUP_DELAY-1])
+  else $error("estimate missing %0d cycles after group 7", PILEUP_DELAY);
+
+  no_stray_pileup :
+  assert property (@(posedge clk) disable iff (rst) pileup_valid |-> finished[PILEUP_DELAY-1])
+  else $error("estimate without group 7 %0d cycles before", PILEUP_DELAY);
+
+  pileup_zero_disabled :
+  assert property (@(posedge clk) disable iff (rst)
+      pileup_valid && !pileup_enable[pileup_tag.epoch] |-> pileup_estimate == '0)
+  else $error("estimate %h with subtraction disabled", pileup_estimate);
+
+  count_in_range :
+  assert property (@(posedge clk) disable iff (rst)
+      pileup_valid |-> pileup_estimate.quiet_count <= QUIET_COUNT_W'(SUPER_TOWERS))
+  else $error("quiet count %0d above %0d super-towers", pileup_estimate.quiet_count, SUPER_TOWERS);
+
+  // a minimum count of 0 acts as 1
+  logic [QUIET_COUNT_W-1:0] min_count;
+  logic                     below_min;
+
+  assign min_count = pileup_min_count[pileup_tag.epoch];
+  assign below_min = pileup_estimate.quiet_count == '0 || pileup_estimate.quiet_count < min_count;
+
+  fallback_rule :
+  assert property (@(posedge clk) disable iff (rst)
+      pileup_valid && pileup_enable[pileup_tag.epoch] |-> pileup_estimate.fallback == below_min &&
+      (!below_min || pileup_estimate.pileup == pileup_fallback[pileup_tag.epoch]))
+  else $error("fallback %b with %0d quiet super-towers", pileup_estimate.fallback,
+              pileup_estimate.quiet_count);
+
+  pileup_valid_known :
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(pileup_valid))
+  else $error("estimate valid unknown");
+
+  pileup_known :
+  assert property (@(posedge clk) disable iff (rst)
+      pileup_valid |-> !$isunknown({pileup_tag, pileup_estimate}))
+  else $error("estimate has unknown bits");
 
 endmodule
 
 bind il_jet_find il_jet_find_chk #(
     .JET_ROWS        (JET_ROWS),
     .JET_COLS        (JET_COLS),
-    .FIRST_BEAT_DELAY(FIRST_BEAT_DELAY)
+    .FIRST_BEAT_DELAY(FIRST_BEAT_DELAY),
+    .PILEUP_DELAY    (PILEUP_DELAY),
+    .SUPER_TOWERS    (ROWS * COLS / 4)
 ) u_jet_find_chk (
     .clk          (clk),
     .rst          (rst),
@@ -206,5 +292,12 @@ bind il_jet_find il_jet_find_chk #(
     .jet_tag      (jet.tag),
     .is_jet       (jet.is_jet),
     .jet_et       (jet.et),
-    .jet_saturated(jet.saturated)
+    .jet_saturated(jet.saturated),
+    .jet_excluded (jet.excluded),
+    .pileup_valid (pileup.valid),
+    .pileup_tag   (pileup.tag),
+    .pileup_estimate(pileup.estimate),
+    .pileup_enable({cfg.bank[1].pileup_enable, cfg.bank[0].pileup_enable}),
+    .pileup_min_count({cfg.bank[1].pileup_min_count, cfg.bank[0].pileup_min_count}),
+    .pileup_fallback({cfg.bank[1].pileup_fallback, cfg.bank[0].pileup_fallback})
 );

@@ -4,14 +4,16 @@ module il_jet_find_eqy
     localparam int unsigned TAG_W = $bits(tag_t),
     localparam int unsigned TOWER_W = TAG_W + 1 + WORD_INDEX_W +
         COLUMNS_PER_WORD * FULL_ROWS * (CLASS_W + ET_W + TOWER_ET_W + 4) +
-        2 * COLUMNS_PER_WORD + FULL_LINKS,
-    localparam int unsigned JET_W = TAG_W + 1 + JET_INDEX_W + FULL_CORE / 2 * (WINDOW_ET_W + 2)
+        2 * COLUMNS_PER_WORD + 2 * FULL_LINKS,
+    localparam int unsigned JET_W = TAG_W + 1 + JET_INDEX_W + FULL_CORE / 2 * (WINDOW_ET_W + 3),
+    localparam int unsigned PILEUP_BITS = TAG_W + 1 + $bits(pileup_t)
 ) (
     input  logic                    clk,
     input  logic                    rst,
     input  cfg_t [1:0]              cfg_bank,
     input  logic [1:0][TOWER_W-1:0] tower_bits,
-    output logic [1:0][  JET_W-1:0] jet_bits
+    output logic [1:0][  JET_W-1:0] jet_bits,
+    output logic [1:0][PILEUP_BITS-1:0] pileup_bits
 );
 
   // full build and the reduced build of rtl/build_formal.f, side by side
@@ -22,8 +24,9 @@ module il_jet_find_eqy
     localparam int unsigned LINKS = COLUMNS_PER_WORD * ROWS / TOWERS_PER_WORD;
     localparam int unsigned JET_ROWS = (ROWS - 2 * HALO) / 2;
     localparam int unsigned SIZE_TOWER_W = TAG_W + 1 + WORD_INDEX_W +
-        COLUMNS_PER_WORD * ROWS * (CLASS_W + ET_W + TOWER_ET_W + 4) + 2 * COLUMNS_PER_WORD + LINKS;
-    localparam int unsigned SIZE_JET_W = TAG_W + 1 + JET_INDEX_W + JET_ROWS * (WINDOW_ET_W + 2);
+        COLUMNS_PER_WORD * ROWS * (CLASS_W + ET_W + TOWER_ET_W + 4) + 2 * COLUMNS_PER_WORD +
+        2 * LINKS;
+    localparam int unsigned SIZE_JET_W = TAG_W + 1 + JET_INDEX_W + JET_ROWS * (WINDOW_ET_W + 3);
 
     il_cfg_if cfg ();
     il_twr_if #(
@@ -31,15 +34,17 @@ module il_jet_find_eqy
         .LINKS(LINKS)
     ) tower ();
     il_jet_if #(.JET_ROWS(JET_ROWS)) jet ();
+    il_pileup_if pileup ();
 
     assign cfg.bank = cfg_bank;
     assign {tower.tag, tower.valid, tower.group, tower.eg_class, tower.eg_et, tower.eg_saturated,
             tower.eg_nonzero, tower.tower_et, tower.tower_saturated, tower.tower_nonzero,
-            tower.column_eg_quiet, tower.column_et_zero, tower.link_bad} =
+            tower.column_eg_quiet, tower.column_et_zero, tower.link_bad, tower.link_masked} =
         tower_bits[size][SIZE_TOWER_W-1:0];
     assign jet_bits[size][SIZE_JET_W-1:0] = {
-      jet.tag, jet.valid, jet.jet_col, jet.is_jet, jet.et, jet.saturated
+      jet.tag, jet.valid, jet.jet_col, jet.is_jet, jet.et, jet.saturated, jet.excluded
     };
+    assign pileup_bits[size] = {pileup.tag, pileup.valid, pileup.estimate};
 
     if (SIZE_JET_W < JET_W) begin : g_pad
       assign jet_bits[size][JET_W-1:SIZE_JET_W] = '0;
@@ -50,11 +55,12 @@ module il_jet_find_eqy
         .COLS(COLS),
         .HALO(HALO)
     ) u_jet_find (
-        .clk  (clk),
-        .rst  (rst),
-        .cfg  (cfg.unit),
-        .tower(tower.sink),
-        .jet  (jet.source)
+        .clk   (clk),
+        .rst   (rst),
+        .cfg   (cfg.unit),
+        .tower (tower.sink),
+        .jet   (jet.source),
+        .pileup(pileup.source)
     );
   end
 

@@ -44,17 +44,19 @@ module tb_jet_find_env
       .LINKS(LINKS)
   ) tower ();
   il_jet_if #(.JET_ROWS(JET_ROWS)) jet ();
+  il_pileup_if pileup ();
 
   il_jet_find #(
       .ROWS(ROWS),
       .COLS(COLS),
       .HALO(HALO)
   ) dut (
-      .clk  (clk),
-      .rst  (rst),
-      .cfg  (cfg.unit),
-      .tower(tower.sink),
-      .jet  (jet.source)
+      .clk   (clk),
+      .rst   (rst),
+      .cfg   (cfg.unit),
+      .tower (tower.sink),
+      .jet   (jet.source),
+      .pileup(pileup.source)
   );
 
   always @(posedge clk) cycle <= cycle + 1;
