@@ -21,6 +21,8 @@ module tb_jet_find_env
   localparam int unsigned GROUPS = 8;
   localparam int unsigned FIRST_GROUP_OFFSET = 24;
   localparam int unsigned LAST_BEAT_OFFSET = 40;
+  localparam int unsigned PILEUP_OFFSET = 42;
+  localparam int unsigned SUPER_TOWERS = SUPER_ROWS * SUPER_COLS;
   localparam int unsigned MAX_TOWER_ET = 8190;
 
   // loop bounds held in variables, so that testbench loops stay loops in the compiled model
@@ -37,6 +39,11 @@ module tb_jet_find_env
   int unsigned beats_seen = 0;
   int unsigned jets_seen = 0;
   int unsigned crossings_checked = 0;
+  int unsigned estimates_checked = 0;
+  int unsigned estimates_enabled = 0;
+  int unsigned estimates_fallback = 0;
+  int unsigned excluded_jets_seen = 0;
+  int unsigned links = LINKS;
 
   il_cfg_if cfg ();
   il_twr_if #(
@@ -91,6 +98,20 @@ module tb_jet_find_env
     int unsigned jet_et[JET_COLS][JET_ROWS];
     bit jet_saturated[JET_COLS][JET_ROWS];
 
+    // link statuses and pile-up settings of the crossing, and the expected estimate
+    bit link_bad[LINKS];
+    bit link_masked[LINKS];
+    bit pileup_enable;
+    int unsigned quiet_threshold;
+    int unsigned min_count;
+    int unsigned fallback_value;
+    bit super_excluded[SUPER_ROWS][SUPER_COLS];
+    bit jet_excluded[JET_COLS][JET_ROWS];
+    int unsigned quiet_count;
+    int unsigned quiet_sum;
+    int unsigned pileup;
+    bit fallback;
+
     // hand-written expectation of directed cases: absolute super-tower row, column, ET
     bit hand_checked;
     int hand_row[$];
@@ -100,6 +121,10 @@ module tb_jet_find_env
 
     function new(string label, int unsigned rows, int unsigned cols);
       name = label;
+      for (int k = 0; k < LINKS; k++) begin
+        link_bad[k] = 0;
+        link_masked[k] = 0;
+      end
       for (int r = 0; r < rows; r++) begin
         for (int c = 0; c < cols; c++) begin
           et[r][c] = 0;
@@ -132,6 +157,24 @@ module tb_jet_find_env
 
     function void expect_none();
       hand_checked = 1;
+    endfunction
+
+    // super-tower (i, j) at sum S, spread unevenly over its four towers
+    function void put_super_sum(int i, int j, int unsigned value, int unsigned split);
+      int unsigned part[4];
+      int unsigned left;
+      left = value;
+      for (int k = 0; k < 3; k++) begin
+        part[k] = left == 0 ? 0 : (split >> (8 * k)) % (left + 1);
+        if (part[k] > MAX_TOWER_ET) part[k] = MAX_TOWER_ET;
+        left -= part[k];
+      end
+      part[3] = left;
+      et[2*i][2*j] = part[0];
+      et[2*i+1][2*j] = part[1];
+      et[2*i][2*j+1] = part[2];
+      et[2*i+1][2*j+1] = part[3];
+      for (int k = 0; k < 4; k++) saturated[2*i+k/2][2*j+k%2] = 0;
     endfunction
   endclass
 
@@ -173,6 +216,57 @@ module tb_jet_find_env
         x.jet_et[jc][jr] = sum;
         x.jet_saturated[jc][jr] = hot;
       end
+    end
+  endfunction
+
+  // pile-up reference, with its own reciprocal from an integer divide
+  function automatic void reference_pileup(crossing_c x);
+    longint unsigned reciprocal, product;
+    x.quiet_count = 0;
+    x.quiet_sum = 0;
+    for (int i = 0; i < super_rows; i++) begin
+      for (int j = 0; j < super_cols; j++) begin
+        bit excluded;
+        excluded = 0;
+        for (int r = 2 * i; r < 2 * i + 2; r++) begin
+          for (int c = 2 * j; c < 2 * j + 2; c++) begin
+            int link;
+            link = SUPER_ROWS * (c % 3) + r / 2;
+            excluded |= x.link_bad[link] | x.link_masked[link];
+          end
+        end
+        x.super_excluded[i][j] = excluded;
+        if (!excluded && x.super_et[i][j] < x.quiet_threshold) begin
+          x.quiet_count++;
+          x.quiet_sum += x.super_et[i][j];
+        end
+      end
+    end
+    for (int jc = 0; jc < jet_cols; jc++) begin
+      for (int jr = 0; jr < jet_rows; jr++) begin
+        bit excluded;
+        excluded = 0;
+        for (int di = -1; di <= 1; di++) begin
+          for (int dj = -1; dj <= 1; dj++) begin
+            excluded |= x.super_excluded[jr+ORIGIN+di][jc+ORIGIN+dj];
+          end
+        end
+        x.jet_excluded[jc][jr] = excluded && x.pileup_enable;
+      end
+    end
+    x.fallback = x.quiet_count == 0 || x.quiet_count < x.min_count;
+    if (x.fallback) begin
+      x.pileup = x.fallback_value;
+    end else begin
+      reciprocal = (64'd9 * 64'd65536 + 64'(x.quiet_count / 2)) / 64'(x.quiet_count);
+      product = 64'(x.quiet_sum) * reciprocal + 64'd32768;
+      x.pileup = int'(product >> 16);
+    end
+    if (!x.pileup_enable) begin
+      x.quiet_count = 0;
+      x.quiet_sum = 0;
+      x.pileup = 0;
+      x.fallback = 0;
     end
   endfunction
 
@@ -220,6 +314,7 @@ module tb_jet_find_env
   int unsigned crossing_number = 0;
   int unsigned next_start = 0;
   crossing_c pending[$];
+  crossing_c estimates[$];
 
   always_comb begin
     cfg.bank[0] = bank[0];
@@ -232,6 +327,29 @@ module tb_jet_find_env
     end
     return 0;
   endfunction
+
+  function automatic bit estimate_in_flight(bit which);
+    foreach (estimates[k]) begin
+      if (estimates[k].tag.epoch == which) return 1;
+    end
+    return 0;
+  endfunction
+
+  // the estimate reads the bank until its output, after the last jet beat
+  task automatic switch_pileup(bit enable, int unsigned quiet, int unsigned min_count,
+                               int unsigned fallback_value, int unsigned seed_value);
+    while (epoch_in_flight(!epoch) || estimate_in_flight(!epoch)) @(negedge clk);
+    bank[!epoch].pileup_enable = enable;
+    bank[!epoch].pileup_quiet = ET_W'(quiet);
+    bank[!epoch].pileup_min_count = QUIET_COUNT_W'(min_count);
+    bank[!epoch].pileup_fallback = PILEUP_W'(fallback_value);
+    switch_epoch(seed_value);
+  endtask
+
+  // back to the other bank as it stands, so that neighbouring crossings read different banks
+  task automatic flip_epoch();
+    epoch = !epoch;
+  endtask
 
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(negedge clk);
@@ -293,7 +411,10 @@ module tb_jet_find_env
       tower.column_et_zero[position]  = col >= COLS ? pick(1) == 1 : !any && pick(7) != 0;
       tower.column_eg_quiet[position] = x.eg_quiet ? 1'b1 : pick(1) == 1;
     end
-    tower.link_bad = '0;
+    for (int unsigned link = 0; link < links; link++) begin
+      tower.link_bad[link] = x.link_bad[link];
+      tower.link_masked[link] = x.link_masked[link];
+    end
   endtask
 
   // tag, seed and reference, then groups from t + 24 on; a reset may cut the groups short
@@ -306,14 +427,20 @@ module tb_jet_find_env
     x.tag.slot = SLOT_INDEX_W'(crossing_number + 7);
     x.tag.epoch = epoch;
     x.seed = 32'(bank[epoch].jet_seed);
+    x.pileup_enable = bank[epoch].pileup_enable;
+    x.quiet_threshold = 32'(bank[epoch].pileup_quiet);
+    x.min_count = 32'(bank[epoch].pileup_min_count);
+    x.fallback_value = 32'(bank[epoch].pileup_fallback);
     crossing_number++;
     reference(x);
+    reference_pileup(x);
     check_hand(x);
     while (cycle < next_start) begin
       drive_idle();
       @(negedge clk);
     end
     pending.push_back(x);
+    estimates.push_back(x);
     for (int unsigned group = 0; group < groups; group++) begin
       drive_group(x, group);
       @(negedge clk);
@@ -323,7 +450,7 @@ module tb_jet_find_env
   endtask
 
   task automatic drain();
-    while (pending.size() != 0) @(negedge clk);
+    while (pending.size() != 0 || estimates.size() != 0) @(negedge clk);
   endtask
 
   // beat monitor
@@ -381,6 +508,12 @@ module tb_jet_find_env
                        row + ORIGIN, beat_col + ORIGIN, jet.et[row], jet.saturated[row],
                        x.jet_et[beat_col][row], x.jet_saturated[beat_col][row]);
             end
+            if (jet.excluded[row] !== x.jet_excluded[beat_col][row]) begin
+              errors++;
+              $display("error: %s: jet (%0d, %0d) excluded %b, expected %b", x.name, row + ORIGIN,
+                       beat_col + ORIGIN, jet.excluded[row], x.jet_excluded[beat_col][row]);
+            end
+            if (x.jet_excluded[beat_col][row]) excluded_jets_seen++;
           end
         end
         beat_col++;
@@ -388,6 +521,44 @@ module tb_jet_find_env
           beat_col = 0;
           crossings_checked++;
           void'(pending.pop_front());
+        end
+      end
+    end
+  end
+
+  // estimate monitor
+  int pileup_latency = -1;
+
+  always @(negedge clk) begin
+    if (!rst && estimates.size() != 0 && cycle > estimates[0].start + PILEUP_OFFSET) begin
+      errors++;
+      $display("error: %s: no estimate by t + %0d", estimates[0].name, PILEUP_OFFSET);
+      void'(estimates.pop_front());
+    end
+    if (!rst && pileup.valid) begin
+      if (estimates.size() == 0) begin
+        errors++;
+        $display("error: estimate with no crossing in flight at cycle %0d", cycle);
+      end else begin
+        crossing_c x;
+        x = estimates.pop_front();
+        estimates_checked++;
+        if (x.pileup_enable) estimates_enabled++;
+        if (x.fallback) estimates_fallback++;
+        if (pileup_latency < 0) begin
+          pileup_latency = int'(cycle - x.start);
+        end else if (int'(cycle - x.start) != pileup_latency) begin
+          errors++;
+          $display("error: %s: estimate at t + %0d, earlier crossings at t + %0d", x.name,
+                   cycle - x.start, pileup_latency);
+        end
+        if (pileup.tag !== x.tag || pileup.estimate.pileup !== PILEUP_W'(x.pileup) ||
+            pileup.estimate.quiet_count !== QUIET_COUNT_W'(x.quiet_count) ||
+            pileup.estimate.fallback !== x.fallback) begin
+          errors++;
+          $display("error: %s: estimate tag %h P %0d Nq %0d fallback %b, expected tag %h P %0d Nq %0d fallback %b",
+                   x.name, pileup.tag, pileup.estimate.pileup, pileup.estimate.quiet_count,
+                   pileup.estimate.fallback, x.tag, x.pileup, x.quiet_count, x.fallback);
         end
       end
     end
@@ -681,6 +852,7 @@ module tb_jet_find_env
     send(random_map("cut by reset", 40, 3000, 0), 0, groups_before);
     rst = 1'b1;
     pending.delete();
+    estimates.delete();
     wait_cycles(3);
     rst = 1'b0;
     wait_cycles(1);
@@ -688,6 +860,157 @@ module tb_jet_find_env
     for (int unsigned k = 0; k < 3; k++) begin
       send(random_map("after reset", 30, 3000, 0));
     end
+  endtask
+
+  // exactly n super-towers below the threshold, every link good
+  function automatic crossing_c count_map(string name, int unsigned count, int unsigned quiet);
+    crossing_c x;
+    int unsigned order[$];
+    x = new(name, grid_rows, grid_cols);
+    for (int unsigned k = 0; k < super_rows * super_cols; k++) order.push_back(k);
+    for (int unsigned k = order.size() - 1; k > 0; k--) begin
+      int unsigned other, swap;
+      other = pick(k);
+      swap = order[k];
+      order[k] = order[other];
+      order[other] = swap;
+    end
+    for (int unsigned k = 0; k < order.size(); k++) begin
+      int unsigned value;
+      value = k < count ? pick(quiet - 1) : quiet + pick(3000);
+      x.put_super_sum(order[k] / super_cols, order[k] % super_cols, value, next_random());
+    end
+    return x;
+  endfunction
+
+  function automatic void random_links(crossing_c x, int unsigned percent);
+    for (int unsigned link = 0; link < links; link++) begin
+      x.link_bad[link] = pick(199) < percent;
+      x.link_masked[link] = pick(199) < percent;
+    end
+  endfunction
+
+  task automatic check_reference(bit condition, string what);
+    if (!condition) begin
+      errors++;
+      $display("error: reference: %s", what);
+    end
+  endtask
+
+  // pile-up estimate and excluded flag
+  task automatic pileup_cases();
+    crossing_c x;
+    int unsigned quiet, low;
+
+    drain();
+    quiet = 200 + pick(1000);
+    switch_pileup(1, quiet, 0, 777, 32);
+    for (int unsigned count = 0; count <= SUPER_TOWERS; count++) begin
+      x = count_map($sformatf("exactly %0d quiet", count), count, quiet);
+      send(x);
+      check_reference(x.quiet_count == count && x.fallback == (count == 0), x.name);
+    end
+
+    low = SUPER_TOWERS / 3;
+    switch_pileup(1, quiet, low, 1234, 32);
+    x = count_map("one below the minimum count", low - 1, quiet);
+    send(x);
+    check_reference(x.fallback && x.pileup == 1234, x.name);
+    send(count_map("at the minimum count", low, quiet));
+    send(count_map("one above the minimum count", low + 1, quiet));
+
+    switch_pileup(1, quiet, 1, 4321, 32);
+    send(count_map("minimum count 1, none quiet", 0, quiet));
+    send(count_map("minimum count 1, one quiet", 1, quiet));
+
+    switch_pileup(1, 0, 0, 65535, 32);
+    send(random_map("quiet threshold 0", 30, 3000, 0));
+    x = new("quiet threshold 0, empty map", grid_rows, grid_cols);
+    send(x);
+
+    switch_pileup(1, 4095, 0, 9, 32);
+    x = new("every sum 4094, threshold 4095", grid_rows, grid_cols);
+    for (int i = 0; i < super_rows; i++) begin
+      for (int j = 0; j < super_cols; j++) x.put_super_sum(i, j, 4094, next_random());
+    end
+    send(x);
+    check_reference(x.pileup == 36846 && x.quiet_count == SUPER_TOWERS && !x.fallback, x.name);
+    x = new("every sum 4095, threshold 4095", grid_rows, grid_cols);
+    for (int i = 0; i < super_rows; i++) begin
+      for (int j = 0; j < super_cols; j++) x.put_super_sum(i, j, 4095, next_random());
+    end
+    send(x);
+
+    switch_pileup(0, 4095, 5, 1234, 32);
+    for (int unsigned k = 0; k < 10; k++) begin
+      x = random_map("disabled with settings", 20, 300, 0);
+      random_links(x, 20);
+      send(x);
+    end
+
+    switch_pileup(1, 300, SUPER_TOWERS / 10, 500, 32);
+    x = random_map("masked halo row pair", 20, 300, 0);
+    for (int m = 0; m < 3; m++) x.link_masked[SUPER_ROWS*m] = 1;
+    send(x);
+    x = random_map("one bad link", 20, 300, 0);
+    x.link_bad[pick(LINKS - 1)] = 1;
+    send(x);
+    x = random_map("bad and masked links", 20, 300, 0);
+    random_links(x, 10);
+    send(x);
+    x = new("jet beside a masked link", grid_rows, grid_cols);
+    x.put(2 * ORIGIN, 2 * ORIGIN, 900);
+    x.link_masked[SUPER_ROWS*pick(2)+ORIGIN-1] = 1;
+    send(x);
+    check_reference(x.is_jet[0][0] && x.jet_excluded[0][0], x.name);
+    x = new("jet beside a bad link", grid_rows, grid_cols);
+    x.put(2 * ORIGIN + 1, 2 * ORIGIN, 900);
+    x.link_bad[SUPER_ROWS*pick(2)+ORIGIN+1] = 1;
+    send(x);
+    check_reference(x.is_jet[0][0] && x.jet_excluded[0][0], x.name);
+    if (JET_ROWS > 1) begin
+      x = new("jet two row pairs from a bad link", grid_rows, grid_cols);
+      x.put(2 * ORIGIN, 2 * ORIGIN, 900);
+      x.link_bad[SUPER_ROWS*pick(2)+ORIGIN+2] = 1;
+      send(x);
+      check_reference(x.is_jet[0][0] && !x.jet_excluded[0][0], x.name);
+    end
+
+    // both banks set, then the epoch alternates crossing by crossing
+    switch_pileup(1, 500, 3, 100, 32);
+    switch_pileup(0, 4095, 1, 200, 40);
+    for (int unsigned k = 0; k < 20; k++) begin
+      x = random_map("alternating banks", 20, 400, 0);
+      random_links(x, 8);
+      send(x);
+      flip_epoch();
+    end
+    switch_pileup(1, 2000, 0, 300, 32);
+    switch_pileup(1, 100, SUPER_TOWERS / 2, 400, 60);
+    for (int unsigned k = 0; k < 10; k++) begin
+      x = random_map("alternating thresholds", 30, 600, 0);
+      random_links(x, 4);
+      send(x);
+      flip_epoch();
+    end
+
+    for (int unsigned k = 0; k < 200; k++) begin
+      if (pick(7) == 0) begin
+        switch_pileup(pick(3) != 0, pick(4095), pick(SUPER_TOWERS + 1), pick(65535), pick(500));
+      end
+      case (k % 4)
+        0: x = random_map("random, subtraction", 5, 8190, 0);
+        1: x = random_map("random, subtraction", 30, 1000, 0);
+        2: x = random_map("random, subtraction", 100, 300, 0);
+        default: x = count_map("random count", pick(SUPER_TOWERS), 1 + pick(4094));
+      endcase
+      random_links(x, pick(2) == 0 ? 0 : 6);
+      send(x, pick(7) == 0 ? 1 : 0);
+    end
+
+    switch_pileup(1, 1000, 2, 50, 32);
+    reset_case(4);
+    reset_case(GROUPS);
   endtask
 
   initial begin
@@ -737,6 +1060,7 @@ module tb_jet_find_env
     reset_case(1);
     reset_case(4);
     reset_case(GROUPS);
+    pileup_cases();
     drain();
     wait_cycles(20);
 
@@ -744,8 +1068,15 @@ module tb_jet_find_env
       errors++;
       $display("error: no crossing checked");
     end
+    if (estimates_enabled == 0 || estimates_fallback == 0 || excluded_jets_seen == 0) begin
+      errors++;
+      $display("error: no estimate, fallback or excluded jet checked");
+    end
     $display("jet_find %0dx%0d: %0d crossings, %0d beats, %0d jets, first beat at t + %0d", ROWS,
              COLS, crossings_checked, beats_seen, jets_seen, latency);
+    $display("jet_find %0dx%0d: %0d estimates, %0d enabled, %0d fallback, %0d excluded jets, estimate at t + %0d",
+             ROWS, COLS, estimates_checked, estimates_enabled, estimates_fallback,
+             excluded_jets_seen, pileup_latency);
     done = 1'b1;
   end
 
