@@ -23,7 +23,7 @@ module il_jet_find_pileup
   localparam bit LAST_GROUP_HAS_TWO = LAST_GROUP % 2 == 1 &&
       (COLUMNS_PER_WORD * LAST_GROUP + 1) / 2 < SUPER_COLS;
 
-  // cycles after the final beat, minus one, at which each stage loads
+  // bit k of the timing chain is set k + 1 cycles after the group 7 beat
   localparam int unsigned TABLE_DUE = 2;
   localparam int unsigned PRODUCT_DUE = 3;
   localparam int unsigned RESULT_DUE = DELAY - 2;
@@ -40,12 +40,12 @@ module il_jet_find_pileup
   // settings of the crossing in the beat
   logic            beat_enable;
   logic [ET_W-1:0] beat_quiet;
+  logic            beat_in_grid;
   logic            beat_used;
   logic            beat_odd;
 
   assign beat_enable = cfg.bank[tower.tag.epoch].pileup_enable;
   assign beat_quiet = cfg.bank[tower.tag.epoch].pileup_quiet;
-  logic            beat_in_grid;
 
   if (LAST_GROUP < FINAL_GROUP) begin : g_short_grid
     assign beat_in_grid = tower.group <= WORD_INDEX_W'(LAST_GROUP);
@@ -59,7 +59,7 @@ module il_jet_find_pileup
   // towers in use and link exclusion by beat position
   logic [COLUMNS_PER_WORD-1:0][ROWS-1:0][TOWER_ET_W-1:0] tower_et;
   logic [COLUMNS_PER_WORD-1:0][ROWS-1:0]                 tower_live;
-  logic [COLUMNS_PER_WORD-1:0][SUPER_ROWS-1:0]           link_out;
+  logic [COLUMNS_PER_WORD-1:0][SUPER_ROWS-1:0]           link_excluded;
 
   always_comb begin
     for (int unsigned column = 0; column < COLUMNS_PER_WORD; column++) begin
@@ -68,7 +68,7 @@ module il_jet_find_pileup
         tower_et[column][row] = tower_live[column][row] ? tower.tower_et[column][row] : '0;
       end
       for (int unsigned row = 0; row < SUPER_ROWS; row++) begin
-        link_out[column][row] = tower.link_bad[SUPER_ROWS*column+row] ||
+        link_excluded[column][row] = tower.link_bad[SUPER_ROWS*column+row] ||
             tower.link_masked[SUPER_ROWS*column+row];
       end
     end
@@ -112,18 +112,14 @@ module il_jet_find_pileup
     slot_in_grid[0] = 1'b1;
     slot_in_grid[1] = beat_odd && (tower.group != WORD_INDEX_W'(LAST_GROUP) || LAST_GROUP_HAS_TWO);
     for (int unsigned row = 0; row < SUPER_ROWS; row++) begin
-      if (beat_odd) begin
-        beat_et[0][row] = SUPER_ET_W'(held_et[2*row]) + SUPER_ET_W'(held_et[2*row+1]) +
-            SUPER_ET_W'(tower_et[0][2*row]) + SUPER_ET_W'(tower_et[0][2*row+1]);
-        beat_excluded[0][row] = link_out[2][row] || link_out[0][row];
-      end else begin
-        beat_et[0][row] = SUPER_ET_W'(tower_et[0][2*row]) + SUPER_ET_W'(tower_et[0][2*row+1]) +
-            SUPER_ET_W'(tower_et[1][2*row]) + SUPER_ET_W'(tower_et[1][2*row+1]);
-        beat_excluded[0][row] = link_out[0][row] || link_out[1][row];
-      end
+      beat_et[0][row] = SUPER_ET_W'(tower_et[0][2*row]) + SUPER_ET_W'(tower_et[0][2*row+1]) +
+          SUPER_ET_W'(beat_odd ? held_et[2*row] : tower_et[1][2*row]) +
+          SUPER_ET_W'(beat_odd ? held_et[2*row+1] : tower_et[1][2*row+1]);
+      beat_excluded[0][row] = link_excluded[0][row] ||
+          (beat_odd ? link_excluded[2][row] : link_excluded[1][row]);
       beat_et[1][row] = SUPER_ET_W'(tower_et[1][2*row]) + SUPER_ET_W'(tower_et[1][2*row+1]) +
           SUPER_ET_W'(tower_et[2][2*row]) + SUPER_ET_W'(tower_et[2][2*row+1]);
-      beat_excluded[1][row] = link_out[1][row] || link_out[2][row];
+      beat_excluded[1][row] = link_excluded[1][row] || link_excluded[2][row];
       for (int unsigned slot = 0; slot < 2; slot++) begin
         beat_quiet_flag[slot][row] = slot_in_grid[slot] && !beat_excluded[slot][row] &&
             beat_et[slot][row] < SUPER_ET_W'(beat_quiet);
