@@ -291,10 +291,11 @@ module il_jet_find_pileup
   end
 
   // rounding and fallback, presented at a fixed cycle
-  logic [PILEUP_PRODUCT_W-1:0] rounded;
-  pileup_t                     result;
+  logic [PILEUP_W-1:0] rounded;
+  pileup_t             result;
 
-  assign rounded = product + PILEUP_PRODUCT_W'(2 ** (RECIPROCAL_SHIFT - 1));
+  assign rounded = PILEUP_W'((product + PILEUP_PRODUCT_W'(2 ** (RECIPROCAL_SHIFT - 1))) >>
+      RECIPROCAL_SHIFT);
 
   always_comb begin
     result = '0;
@@ -304,7 +305,7 @@ module il_jet_find_pileup
       if (table_fallback) begin
         result.pileup = cfg.bank[table_tag.epoch].pileup_fallback;
       end else begin
-        result.pileup = rounded[RECIPROCAL_SHIFT+:PILEUP_W];
+        result.pileup = rounded;
       end
     end
   end
