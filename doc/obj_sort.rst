@@ -5,7 +5,9 @@ il_obj_sort
 jets of every crossing, ordered as the specification requires in section
 "Object selection". The e/γ stream and the jet stream have one selection
 pipeline each (``il_obj_sort_list``), and a pair stage joins their finished
-lists into one ``objects`` beat per crossing.
+lists into one ``objects`` beat per crossing. The pair stage also subtracts the
+pile-up estimate of the crossing from its eight jets, as given in section
+"Pile-up subtraction" of the specification.
 
 Sort entries
 ------------
@@ -30,7 +32,7 @@ candidate and leaves an output slot at zero.
      - r = (CORE/2)·ρ + κ
    * - jets
      - 26
-     - 27 (key, saturated)
+     - 28 (key, saturated, excluded)
      - p = (CORE/2)·i' + j'
 
 Selection pipeline
@@ -83,6 +85,37 @@ holds one finished list, so a stream must not finish crossing N + 1 before the
 other stream has delivered its last beat of crossing N. In the chip the jet
 stream ends at t(N) + 36 and the region stream by t(N) + 40, so this holds with a
 slot to spare.
+
+Pile-up subtraction
+-------------------
+
+Because P is one value per crossing, W − P keeps the order of W. The lists are
+therefore sorted on the raw W, and the subtraction is applied to the eight
+finished jets in the pair stage, in the cycle that loads the ``objects``
+register. No stage is added, so the timing below is that of release 1.0.
+
+Estimates arrive on the ``pileup`` port with their own valid and crossing tag.
+Two are held, one for each value of bit 0 of the slot index, so that the
+estimate of crossing N + 1 may arrive before the pair of crossing N when
+crossings come closer than in the chip. An arriving estimate replaces the one held for its parity. At the
+pair, the estimate held for the parity of the jet list is used when it is valid
+and its slot index equals that of the list, and it is then released. Otherwise
+the jets pass unchanged and the pile-up fields of the beat are 0. An all-zero
+estimate, which is what a crossing with subtraction disabled carries, is not
+held, so such a crossing gives exactly the objects of release 1.0.
+
+For each jet slot k, the object is the list entry with ET W − P when the entry
+is valid and W > P, and a word of zeros otherwise. Position, saturation and the
+excluded flag pass unchanged. The excluded flag travels in the sort entries
+below the key, so it never changes the order. The 19-bit subtraction and the
+comparison run side by side with the slot index comparison, and the result is
+selected after them. ``objects.pileup`` carries the fallback flag, Nq and P of
+the estimate used.
+
+The estimate of crossing N must arrive at least one cycle before the pair of N
+and not before the pair of crossing N − 2. In the chip it arrives about
+t(N) + 42, and the pair of N is at t(N) + 47, so one estimate at most is held
+at a time.
 
 Timing
 ------
@@ -138,13 +171,21 @@ valid.
        valid
    * - final and result stages (``result_partial``, ``out_entries``)
      - finished crossing, and the arriving or the held entry valid
-   * - ``objects.eg``, ``objects.jet``
+   * - ``objects.eg``
      - pair taken, and the slot taken or the slot held valid
+   * - ``objects.jet``
+     - pair taken, and the jet kept after the subtraction or the slot held
+       valid
+   * - ``objects.pileup``
+     - pair taken, and an estimate used or the held fields nonzero
+   * - held estimates (``held_slot``, ``held_estimate``)
+     - arrival of a nonzero estimate of that parity
    * - stage tags
      - last beat of the crossing
 
-Synthesis puts each entry, 25 flip-flops for e/γ and 27 for jets, behind a
-clock gate of its own. The figures of il_obj_sort in ``make synth`` of the
+Synthesis puts each entry, 25 flip-flops for e/γ and 28 for jets, behind a
+clock gate of its own. With subtraction disabled the held estimates and
+``objects.pileup`` never load. The figures of il_obj_sort in ``make synth`` of the
 full build are in ``README.md`` (Measured results).
 
 Reset
@@ -154,8 +195,9 @@ Reset clears the valid flag of every stage and of both held lists, so entries
 in flight and a finished list not yet taken are dropped. It also clears every
 entry of the stages, the running lists, the held lists and the ``objects``
 slots, which sets up the rule that an entry with a clear valid bit is zero.
-The tags, columns and the group flags are not reset, because they are read
-only behind a stage valid flag. A crossing must start again from column 0
+It also clears the valid flags of the held estimates and
+``objects.pileup``. The tags, columns, group flags and the held estimate values
+are not reset, because they are read only behind a valid flag. A crossing must start again from column 0
 after reset.
 
 Checker
@@ -178,8 +220,19 @@ last beats of each stream in arrival order.
      - valid entries first, strictly ordered by ET and then by lower index
    * - ``eg_empty_zero``, ``jet_empty_zero``, ``eg_code``
      - unused entries are zero, and e/γ objects have a code of 1 to 6
-   * - ``finish_room``, ``objects_known``
-     - the checker's own queue has room, and the beat has no unknown bits
+   * - ``pileup_tag_match``
+     - an estimate held for the parity of the paired crossing belongs to
+       that crossing
+   * - ``jet_not_above_window``
+     - a reported jet is its list entry with ET W − P, where P is the value in
+       ``objects.pileup`` (0 without an estimate), so it is never above W
+   * - ``jet_dropped_at_pileup``
+     - a list entry is dropped only when an estimate was used and W ≤ P
+   * - ``pileup_unused_zero``
+     - the pile-up fields are 0 for a crossing without an estimate
+   * - ``finish_room``, ``objects_known``, ``pileup_known``
+     - the checker's own queue has room, and the beat and the estimate have
+       no unknown bits
 
 Testbench
 ---------
@@ -199,6 +252,26 @@ with the jet stream three cycles ahead, at the full rate of one beat per cycle
 per stream with the streams aligned and skewed by up to seven cycles either way,
 and scattered with random gaps. Reset is applied at the first beat, in the
 middle and past the end of a crossing's beats, with earlier crossings in flight.
+
+Every crossing also carries an estimate, and the bench applies it in its own
+reference after the insertion sort: subtract P from each of the first eight
+jets, drop those at or below 0, and copy the estimate to the expected pile-up
+fields. A quarter of the random crossings carry an all-zero estimate
+(subtraction disabled). Directed cases cover P of 0 with a jet of W 0, P above
+every W, P equal to the first, the fourth and the last W, P one below the last
+W, P at its largest value, plateaus of equal W, random fallback flags and Nq,
+and the excluded flag with subtraction disabled and enabled. Estimates arrive
+two cycles after the later last beat at the chip's pace, and at any cycle the
+hold allows with the crossings at full rate. A crossing without an estimate
+and one whose estimate arrives in the cycle of its pair are expected without
+subtraction.
+
+The full build also sends an estimate under a slot index of the same parity
+that is not the crossing's own. The design does not use it and the bench
+expects no subtraction, but ``pileup_tag_match`` fires on it by design, so
+assertions are turned off for that crossing and the two after it. Verilator
+turns them off in the whole simulation, so the reduced build runs without
+assertions for those cycles too.
 
 Built with ``+define+ACTIVITY_COUNT``, the testbench runs 200 crossings at the
 chip's pace instead, with a candidate at about 5% of the regions and jet

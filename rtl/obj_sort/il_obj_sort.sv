@@ -29,6 +29,7 @@ module il_obj_sort
     logic [WINDOW_ET_W-1:0] et;
     logic [JET_INDEX_W-1:0] rank;
     logic                   saturated;
+    logic                   excluded;
   } jet_entry_t;
 
   localparam int unsigned EG_KEY_W = 1 + CLUSTER_ET_W + REGION_INDEX_W;
@@ -58,6 +59,7 @@ module il_obj_sort
         jet_in[row].et = jet.et[row];
         jet_in[row].rank = ~(JET_INDEX_W'(REGION_ROWS * row) + jet.jet_col);
         jet_in[row].saturated = jet.saturated[row];
+        jet_in[row].excluded = jet.excluded[row];
       end
     end
   end
@@ -67,7 +69,7 @@ module il_obj_sort
   logic                         eg_ready;
   logic                         jet_ready;
   tag_t                         eg_tag;
-  // read by the bound checker only, which compares the tags of every pair
+  // only the slot index is read here, the bound checker compares the whole tag of every pair
   /* verilator lint_off UNUSEDSIGNAL */
   tag_t                         jet_tag;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -137,18 +139,78 @@ module il_obj_sort
     end
   end
 
+  // pile-up estimates, one held per slot index parity
+  localparam int unsigned HELD = 2;
+
+  logic    [HELD-1:0]                   held_valid;
+  logic    [HELD-1:0][SLOT_INDEX_W-1:0] held_slot;
+  pileup_t [HELD-1:0]                   held_estimate;
+  logic                                 arrival_index;
+  logic                                 arrival_live;
+  logic                                 selected;
+  logic                                 pileup_used;
+  logic    [ WINDOW_ET_W-1:0]           pileup_value;
+
+  // An all-zero estimate is what a crossing with subtraction disabled sends. It is not
+  // held, so such a crossing passes the sorted jets exactly as without subtraction.
+  assign arrival_index = pileup.tag.slot[0];
+  assign arrival_live  = pileup.valid && pileup.tag.valid && pileup.estimate != '0;
+
+  assign selected      = jet_tag.slot[0];
+  assign pileup_used   = held_valid[selected] && held_slot[selected] == jet_tag.slot;
+  assign pileup_value  = WINDOW_ET_W'(held_estimate[selected].pileup);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      held_valid <= '0;
+    end else begin
+      if (pair && pileup_used) begin
+        held_valid[selected] <= 1'b0;
+      end
+      if (pileup.valid) begin
+        held_valid[arrival_index] <= arrival_live;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrival_live) begin
+      held_slot[arrival_index] <= pileup.tag.slot;
+      held_estimate[arrival_index] <= pileup.estimate;
+    end
+  end
+
+  // subtraction and drop
+  logic [JET_OBJECTS-1:0]                  jet_keep;
+  logic [JET_OBJECTS-1:0][WINDOW_ET_W-1:0] jet_et;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < JET_OBJECTS; slot++) begin
+      if (pileup_used) begin
+        jet_keep[slot] = jet_list[slot].valid && jet_list[slot].et > pileup_value;
+        jet_et[slot]   = jet_list[slot].et - pileup_value;
+      end else begin
+        jet_keep[slot] = jet_list[slot].valid;
+        jet_et[slot]   = jet_list[slot].et;
+      end
+    end
+  end
+
   // an object slot loads only with an object or to clear a held one, and reads zero after reset
   logic [ EG_OBJECTS-1:0] eg_load;
   logic [JET_OBJECTS-1:0] jet_load;
+  logic                   pileup_load;
 
   always_comb begin
     for (int unsigned slot = 0; slot < EG_OBJECTS; slot++) begin
       eg_load[slot] = pair && (eg_list[slot].valid || objects.eg[slot].valid);
     end
     for (int unsigned slot = 0; slot < JET_OBJECTS; slot++) begin
-      jet_load[slot] = pair && (jet_list[slot].valid || objects.jet[slot].valid);
+      jet_load[slot] = pair && (jet_keep[slot] || objects.jet[slot].valid);
     end
   end
+
+  assign pileup_load = pair && (pileup_used || objects.pileup != '0);
 
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < EG_OBJECTS; slot++) begin
@@ -170,16 +232,23 @@ module il_obj_sort
         objects.jet[slot] <= '0;
       end else if (jet_load[slot]) begin
         objects.jet[slot] <= '0;
-        if (jet_list[slot].valid) begin
+        if (jet_keep[slot]) begin
           objects.jet[slot].valid <= 1'b1;
+          objects.jet[slot].excluded <= jet_list[slot].excluded;
           objects.jet[slot].position <= ~jet_list[slot].rank;
           objects.jet[slot].saturated <= jet_list[slot].saturated;
-          objects.jet[slot].et <= jet_list[slot].et;
+          objects.jet[slot].et <= jet_et[slot];
         end
       end
     end
   end
 
-  assign objects.pileup = '0;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      objects.pileup <= '0;
+    end else if (pileup_load) begin
+      objects.pileup <= pileup_used ? held_estimate[selected] : '0;
+    end
+  end
 
 endmodule

@@ -1,6 +1,7 @@
 module il_obj_sort_chk
   import il_pkg::*;
 #(
+    localparam int unsigned JET_ENTRY_W = 1 + WINDOW_ET_W + JET_INDEX_W + 2,
     parameter int unsigned BEATS = 8,
     parameter int unsigned OUTPUT_LATENCY = 8
 ) (
@@ -15,11 +16,27 @@ module il_obj_sort_chk
     input logic                             pair,
     input tag_t                             eg_pair_tag,
     input tag_t                             jet_pair_tag,
+    input logic        [   JET_OBJECTS-1:0][JET_ENTRY_W-1:0] jet_pair_list,
+    input logic                             pileup_valid,
+    input tag_t                             pileup_tag,
+    input logic                             pileup_held,
+    input logic        [  SLOT_INDEX_W-1:0] pileup_held_slot,
+    input logic                             pileup_used,
     input logic                             objects_valid,
     input tag_t                             objects_tag,
     input eg_object_t  [    EG_OBJECTS-1:0] objects_eg,
-    input jet_object_t [   JET_OBJECTS-1:0] objects_jet
+    input jet_object_t [   JET_OBJECTS-1:0] objects_jet,
+    input pileup_t                          objects_pileup
 );
+
+  // the jet sort entry of il_obj_sort, bit for bit
+  typedef struct packed {
+    logic                   valid;
+    logic [WINDOW_ET_W-1:0] et;
+    logic [JET_INDEX_W-1:0] rank;
+    logic                   saturated;
+    logic                   excluded;
+  } jet_entry_t;
 
   // last beats of each stream, in order, with their cycle; the reduced build finishes a crossing
   // every cycle, so the queue covers the output latency and then some
@@ -105,12 +122,40 @@ module il_obj_sort_chk
   logic valid_unknown;
   logic objects_unknown;
   assign valid_unknown   = $isunknown(objects_valid);
-  assign objects_unknown = $isunknown({objects_tag, objects_eg, objects_jet});
+  assign objects_unknown = $isunknown({objects_tag, objects_eg, objects_jet, objects_pileup});
 
   objects_known :
   assert property (@(posedge clk) disable iff (rst)
       !valid_unknown && (!objects_valid || !objects_unknown))
   else $error("objects beat has unknown bits");
+
+  // pile-up estimate of the paired crossing
+  pileup_tag_match :
+  assert property (@(posedge clk) disable iff (rst)
+      pair && pileup_held |-> pileup_held_slot == jet_pair_tag.slot)
+  else $error("pile-up estimate of slot %0d held at the pair of slot %0d", pileup_held_slot,
+              jet_pair_tag.slot);
+
+  pileup_known :
+  assert property (@(posedge clk) disable iff (rst)
+      !$isunknown(pileup_valid) && (!pileup_valid || !$isunknown(pileup_tag)))
+  else $error("pile-up estimate with unknown valid or tag");
+
+  // subtraction against the list taken at the pair
+  jet_entry_t [JET_OBJECTS-1:0] paired_list;
+  logic                         paired_used;
+
+  always_ff @(posedge clk) begin
+    if (pair) begin
+      paired_list <= jet_pair_list;
+      paired_used <= pileup_used;
+    end
+  end
+
+  pileup_unused_zero :
+  assert property (@(posedge clk) disable iff (rst)
+      objects_valid && !paired_used |-> objects_pileup == '0)
+  else $error("pile-up fields set for a crossing without its estimate");
 
   // sorted by key, then by index, valid entries first, empty entries zero
   for (genvar slot = 0; slot < EG_OBJECTS; slot++) begin : g_eg
@@ -142,6 +187,22 @@ module il_obj_sort_chk
         objects_valid && !objects_jet[slot].valid |-> objects_jet[slot] == '0)
     else $error("jet object %0d is empty but not zero", slot);
 
+    jet_not_above_window :
+    assert property (@(posedge clk) disable iff (rst)
+        objects_valid && objects_jet[slot].valid |-> paired_list[slot].valid &&
+        objects_jet[slot].et <= paired_list[slot].et &&
+        objects_jet[slot].et == paired_list[slot].et - WINDOW_ET_W'(objects_pileup.pileup) &&
+        objects_jet[slot].position == ~paired_list[slot].rank &&
+        objects_jet[slot].saturated == paired_list[slot].saturated &&
+        objects_jet[slot].excluded == paired_list[slot].excluded)
+    else $error("jet object %0d is not its window less the pile-up", slot);
+
+    jet_dropped_at_pileup :
+    assert property (@(posedge clk) disable iff (rst)
+        objects_valid && paired_list[slot].valid && !objects_jet[slot].valid |->
+        paired_used && paired_list[slot].et <= WINDOW_ET_W'(objects_pileup.pileup))
+    else $error("jet object %0d dropped above the pile-up", slot);
+
     if (slot + 1 < JET_OBJECTS) begin : g_order
       jet_order :
       assert property (@(posedge clk) disable iff (rst)
@@ -170,8 +231,15 @@ bind il_obj_sort il_obj_sort_chk #(
     .pair         (pair),
     .eg_pair_tag  (eg_tag),
     .jet_pair_tag (jet_tag),
+    .jet_pair_list(jet_list),
+    .pileup_valid (pileup.valid),
+    .pileup_tag   (pileup.tag),
+    .pileup_held  (held_valid[selected]),
+    .pileup_held_slot(held_slot[selected]),
+    .pileup_used  (pileup_used),
     .objects_valid(objects.valid),
     .objects_tag  (objects.tag),
     .objects_eg   (objects.eg),
-    .objects_jet  (objects.jet)
+    .objects_jet  (objects.jet),
+    .objects_pileup(objects.pileup)
 );

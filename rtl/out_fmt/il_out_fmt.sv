@@ -32,6 +32,7 @@ module il_out_fmt
   localparam int unsigned WORD_BAD = WORD_TOTAL + 3;
   localparam int unsigned WORD_REGION = WORD_BAD + 2;
   localparam int unsigned BAD_BITS = 2 * WORD_W;
+  localparam int unsigned PILEUP_LSB = 4;
   localparam int unsigned REGION_BITS = REGION_WORDS * WORD_W;
   localparam logic [PHASE_W-1:0] PHASE_ASSEMBLE = 4'd4;
   localparam logic [PHASE_W-1:0] PHASE_CRC = 4'd5;
@@ -56,6 +57,7 @@ module il_out_fmt
   logic                                             entry_has_objects[ENTRIES];
   eg_object_t  [ EG_OBJECTS-1:0]                    entry_eg         [ENTRIES];
   jet_object_t [JET_OBJECTS-1:0]                    entry_jet        [ENTRIES];
+  pileup_t                                          entry_pileup     [ENTRIES];
 
   logic        [    ENTRY_W-1:0]                    column_entry;
   logic        [    ENTRY_W-1:0]                    region_entry;
@@ -143,6 +145,7 @@ module il_out_fmt
   // flags, which the load enables read.
   logic [ENTRIES-1:0][ EG_OBJECTS-1:0] eg_load;
   logic [ENTRIES-1:0][JET_OBJECTS-1:0] jet_load;
+  logic [ENTRIES-1:0]                  pileup_load;
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -154,6 +157,8 @@ module il_out_fmt
         jet_load[entry][object] = objects.valid && objects_entry == ENTRY_W'(entry) &&
             (objects.jet[object].valid || entry_jet[entry][object].valid);
       end
+      pileup_load[entry] = objects.valid && objects_entry == ENTRY_W'(entry) &&
+          (objects.pileup != '0 || entry_pileup[entry] != '0);
     end
   end
 
@@ -172,6 +177,11 @@ module il_out_fmt
         end else if (jet_load[entry][object]) begin
           entry_jet[entry][object] <= objects.jet[object];
         end
+      end
+      if (rst) begin
+        entry_pileup[entry] <= '0;
+      end else if (pileup_load[entry]) begin
+        entry_pileup[entry] <= objects.pileup;
       end
     end
   end
@@ -228,7 +238,9 @@ module il_out_fmt
       jet_object_t jet;
       jet = entry_jet[frame_entry][object];
       if (entry_has_objects[frame_entry] && jet.valid) begin
-        payload_next[WORD_JET+object] = {1'b1, 5'd0, jet.position, jet.saturated, jet.et};
+        payload_next[WORD_JET+object] = {
+          1'b1, 4'd0, jet.excluded, jet.position, jet.saturated, jet.et
+        };
         flagged_next = flagged_next | jet.saturated;
       end
     end
@@ -248,6 +260,9 @@ module il_out_fmt
 
     bad_bits = '0;
     bad_bits[LINKS-1:0] = entry_bad[frame_entry];
+    if (entry_has_objects[frame_entry]) begin
+      bad_bits[WORD_W+PILEUP_LSB+:$bits(pileup_t)] = entry_pileup[frame_entry];
+    end
     payload_next[WORD_BAD] = bad_bits[WORD_W-1:0];
     payload_next[WORD_BAD+1] = bad_bits[BAD_BITS-1:WORD_W];
 

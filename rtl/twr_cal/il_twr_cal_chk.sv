@@ -23,7 +23,8 @@ module il_twr_cal_chk
     input logic         [COLUMNS_PER_WORD-1:0][ROWS-1:0]                 tower_nonzero,
     input logic         [COLUMNS_PER_WORD-1:0]                           column_eg_quiet,
     input logic         [COLUMNS_PER_WORD-1:0]                           column_et_zero,
-    input logic         [           LINKS-1:0]                           link_bad
+    input logic         [           LINKS-1:0]                           link_bad,
+    input logic         [           LINKS-1:0]                           link_masked
 );
 
   localparam int unsigned LATENCY = 4;
@@ -36,12 +37,15 @@ module il_twr_cal_chk
   tag_t [LATENCY-1:0] expect_tag;
   logic [LATENCY-1:0][WORD_INDEX_W-1:0] expect_group;
   logic [LATENCY-1:0][LINKS-1:0] expect_bad;
+  logic [LATENCY-1:0][LINKS-1:0] expect_masked;
   logic [LINKS-1:0] status_bad;
+  logic [LINKS-1:0] status_masked;
   logic [LINKS-1:0] status_known;
 
   always_comb begin
     for (int link = 0; link < LINKS; link++) begin
       status_bad[link] = column_status[link] inside {LINK_CRC_ERR, LINK_BCID_ERR, LINK_DOWN};
+      status_masked[link] = column_status[link] == LINK_MASKED;
       status_known[link] = column_status[link] inside {LINK_GOOD, LINK_CRC_ERR, LINK_BCID_ERR,
           LINK_DOWN, LINK_MASKED};
     end
@@ -56,6 +60,7 @@ module il_twr_cal_chk
     expect_tag   <= {expect_tag[LATENCY-2:0], column_tag};
     expect_group <= {expect_group[LATENCY-2:0], column_group};
     expect_bad   <= {expect_bad[LATENCY-2:0], status_bad};
+    expect_masked <= {expect_masked[LATENCY-2:0], status_masked};
   end
 
   fixed_latency :
@@ -65,7 +70,7 @@ module il_twr_cal_chk
   beat_follows_input :
   assert property (@(posedge clk) disable iff (rst) tower_valid |->
       tower_tag == expect_tag[LATENCY-1] && tower_group == expect_group[LATENCY-1] &&
-      link_bad == expect_bad[LATENCY-1])
+      link_bad == expect_bad[LATENCY-1] && link_masked == expect_masked[LATENCY-1])
   else $error("tower beat tag, group or link flags differ from the column beat");
 
   // input order
@@ -187,5 +192,6 @@ bind il_twr_cal il_twr_cal_chk #(
     .tower_nonzero  (tower.tower_nonzero),
     .column_eg_quiet(tower.column_eg_quiet),
     .column_et_zero (tower.column_et_zero),
-    .link_bad       (tower.link_bad)
+    .link_bad       (tower.link_bad),
+    .link_masked    (tower.link_masked)
 );

@@ -24,8 +24,9 @@ module tb_obj_sort;
   // full build, eight region columns of eight, and the reduced build with one region
   tb_obj_sort_env #(
       .REGION_ROWS(8),
-      .PLANES     (6),
-      .SEED       (1)
+      .PLANES      (6),
+      .SEED        (1),
+      .FOREIGN_CASE(1'b1)
   ) u_full (
       .clk   (clk),
       .done  (full_done),

@@ -54,6 +54,7 @@ module tb_out_fmt;
     bit                          sum_sat;
     eg_object_t                  eg[EG_OBJECTS];
     jet_object_t                 jet[JET_OBJECTS];
+    pileup_t                     pileup;
   } crossing_t;
 
   crossing_t crossing[CROSSINGS];
@@ -107,8 +108,8 @@ module tb_out_fmt;
     for (int i = 0; i < JET_OBJECTS; i++) begin
       jet_object_t j = crossing[n].jet[i];
       if (j.valid) begin
-        payload[12+i] = (32'(1) << 31) | (32'(j.position) << 20) | (32'(j.saturated) << 19)
-            | 32'(j.et);
+        payload[12+i] = (32'(1) << 31) | (32'(j.excluded) << 26) | (32'(j.position) << 20)
+            | (32'(j.saturated) << 19) | 32'(j.et);
         any_flag |= j.saturated;
       end
     end
@@ -127,6 +128,8 @@ module tb_out_fmt;
       any_bad |= bad;
       payload[23+l/32] |= 32'(bad) << (l % 32);
     end
+    payload[24] |= (32'(crossing[n].pileup.pileup) << 4)
+        | (32'(crossing[n].pileup.quiet_count) << 20) | (32'(crossing[n].pileup.fallback) << 28);
     for (int r = 0; r < REGIONS; r++) begin
       payload[25+r/10] |= 32'(crossing[n].code[r]) << (3 * (r % 10));
     end
@@ -162,7 +165,20 @@ module tb_out_fmt;
         crossing[n].eg[i] = (i < int'($urandom % 13)) ? eg_object_t'({1'b1, 24'($urandom)}) : '0;
       end
       for (int i = 0; i < JET_OBJECTS; i++) begin
-        crossing[n].jet[i] = (i < int'($urandom % 9)) ? jet_object_t'({1'b1, 26'($urandom)}) : '0;
+        crossing[n].jet[i] = (i < int'($urandom % 9)) ? jet_object_t'({1'b1, 27'($urandom)}) : '0;
+      end
+      // Subtraction is enabled in bank 1 only, and a crossing of bank 0 carries neither pile-up
+      // fields nor excluded flags, as in the chip. Some crossings of bank 1 have all fields 0,
+      // and some have every field at its largest value.
+      crossing[n].pileup = '0;
+      if (crossing[n].epoch) begin
+        case (n % 5)
+          0: crossing[n].pileup = '0;
+          1: crossing[n].pileup = '1;
+          default: crossing[n].pileup = pileup_t'($urandom);
+        endcase
+      end else begin
+        for (int i = 0; i < JET_OBJECTS; i++) crossing[n].jet[i].excluded = 1'b0;
       end
     end
   end
@@ -179,11 +195,12 @@ module tb_out_fmt;
       crossing[n].missing_x = 25'(int'($urandom % 500) - 250);
       crossing[n].missing_y = 25'(int'($urandom % 500) - 250);
       crossing[n].sum_sat = 1'b0;
+      crossing[n].pileup = '0;
       for (int i = 0; i < EG_OBJECTS; i++) begin
         crossing[n].eg[i] = (i < int'($urandom % 4)) ? eg_object_t'({1'b1, 24'($urandom)}) : '0;
       end
       for (int i = 0; i < JET_OBJECTS; i++) begin
-        crossing[n].jet[i] = (i < int'($urandom % 2)) ? jet_object_t'({1'b1, 26'($urandom)}) : '0;
+        crossing[n].jet[i] = (i < int'($urandom % 2)) ? jet_object_t'({1'b1, 1'b0, 26'($urandom)}) : '0;
       end
     end
   end
@@ -200,6 +217,7 @@ module tb_out_fmt;
           (column.valid && column.group == '0 ? $bits(tag_t) + LINKS : 0) +
           (region.valid ? REGION_ROWS * REGION_CODE_W : 0) + (sum.valid ? SUM_FLOPS : 0) +
           $countones(dut.eg_load) * $bits(eg_object_t) + $countones(dut.jet_load) * $bits(jet_object_t) +
+          $countones(dut.pileup_load) * $bits(pileup_t) +
           $countones(dut.payload_load) * WORD_W + (slot.phase == 4'd4 && dut.frame_due ? BCID_W + HDR_STATUS_W : 0) +
           (slot.phase == 4'd5 && dut.frame_pending ? OUT_LINKS * CRC_W : 0) +
           $countones(dut.send_load) * WORD_W);
@@ -242,6 +260,11 @@ module tb_out_fmt;
     slot.commit = 1'b0;
     cfg.bank = '0;
     cfg.bank[1].selfcheck = 1'b1;
+    cfg.bank[1].pileup_enable = 1'b1;
+    // the other pile-up settings do not reach the frame
+    cfg.bank[0].pileup_quiet = '1;
+    cfg.bank[0].pileup_min_count = 8'd7;
+    cfg.bank[0].pileup_fallback = 16'hBEEF;
   end
 
   // internal cycle t(S)+1+p has phase p of slot S, so t(S)+d is phase d-1 of slot S
@@ -296,6 +319,7 @@ module tb_out_fmt;
     objects.tag = '{valid: 1'b1, bcid: crossing[n].bcid, slot: SLOT_INDEX_W'(n), epoch: crossing[n].epoch};
     for (int i = 0; i < EG_OBJECTS; i++) objects.eg[i] = crossing[n].eg[i];
     for (int i = 0; i < JET_OBJECTS; i++) objects.jet[i] = crossing[n].jet[i];
+    objects.pileup = crossing[n].pileup;
   end
 
   // output check at t(N)+54 .. t(N)+62

@@ -78,6 +78,7 @@ module tb_twr_cal;
     logic [LANES-1:0] column_eg_quiet;
     logic [LANES-1:0] column_et_zero;
     logic [LINKS-1:0] link_bad;
+    logic [LINKS-1:0] link_masked;
   } beat_t;
 
   typedef struct {
@@ -298,6 +299,8 @@ module tb_twr_cal;
     beat.group = WORD_INDEX_W'(group);
     for (int link = 0; link < int'(LINKS); link++)
     beat.link_bad[link] = status_bad(stim_status[link]);
+    for (int link = 0; link < int'(LINKS); link++)
+    beat.link_masked[link] = stim_status[link] == LINK_MASKED;
     for (int lane = 0; lane < int'(LANES); lane++) begin
       for (int row = 0; row < int'(ROWS); row++) begin
         tower_result_t result;
@@ -425,6 +428,7 @@ module tb_twr_cal;
     got.column_eg_quiet = tower.column_eg_quiet;
     got.column_et_zero = tower.column_et_zero;
     got.link_bad = tower.link_bad;
+    got.link_masked = tower.link_masked;
     if (got !== want) begin
       errors++;
       if (errors <= 10) begin
@@ -436,6 +440,8 @@ module tb_twr_cal;
           );
         if (got.link_bad !== want.link_bad)
           $display("  link_bad: got %h want %h", got.link_bad, want.link_bad);
+        if (got.link_masked !== want.link_masked)
+          $display("  link_masked: got %h want %h", got.link_masked, want.link_masked);
         if (got.column_eg_quiet !== want.column_eg_quiet || got.column_et_zero !== want.column_et_zero)
           $display(
               "  column flags: got %b/%b want %b/%b",
