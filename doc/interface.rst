@@ -629,13 +629,18 @@ The pile-up of a jet window is
 
    P = (Σq × R(Nq) + 32768) >> 16
 
-which is nine times the mean S of the quiet super-towers, rounded. When Nq is
+which differs from nine times the mean S of the quiet super-towers, rounded to
+the nearest integer, by at most 4, and by at most 1 while that mean is 100 or
+less. When Nq is
 less than ``PILEUP_CTRL.MIN_COUNT``, or Nq is 0, the estimate is not used: P is
 ``PILEUP_FALLBACK`` and the fallback flag of the crossing is set. A
-``MIN_COUNT`` of 0 therefore acts as 1. Σq is at most 144 × 4094 and fits in
-20 bits, R(n) fits in 20 bits, the product is less than 2^32, and P is at most
-36,846, which fits in 16 bits. P, Nq and the fallback flag are sent in payload
-word 24 of every crossing (see `Object link payload`_).
+``MIN_COUNT`` of 0 therefore acts as 1. Nq is the count of quiet super-towers
+whether or not the fallback is used. Σq is at most 144 × 4094 and fits in
+20 bits, R(n) fits in 20 bits, the product is less than 2^32, and the estimate
+is at most 36,850 (Nq of 119 with every quiet S at 4094), which fits in 16
+bits. S and the quiet test do not depend on the geometry mask, which acts on
+e/γ only. P, Nq and the fallback flag are sent in payload word 24 of every
+crossing (see `Object link payload`_).
 
 Jets
 ~~~~
@@ -767,6 +772,9 @@ The output header status, the same on all four links, is:
      - configuration epoch of the crossing
    * - 3
      - self-check mode of the crossing's configuration
+
+Bit 1 is taken from the payload as sent, so the saturation flag of a jet
+dropped by pile-up subtraction does not set it.
 
 In the reduced build the payload layout is the same, with one region code, at
 most one e/γ object and one jet, and nine link bad flags. Word 24 carries P, Nq
