@@ -662,7 +662,7 @@ A jet whose window holds an excluded super-tower has the excluded flag set in
 its word. A window spans six tower columns, which come from all three links of
 each of its three row pairs, so the flag of the jet at super-tower (i, j) is
 set exactly when one of the nine links (ROWS/2)·m + i', with m 0 to 2 and i'
-from i − 1 to i + 1, is excluded. The ET of such a jet lacks the energy of the
+from i − 1 to i + 1, is bad or masked in the crossing. The ET of such a jet lacks the energy of the
 towers of that link and is still reduced by the full P, because P is one value
 for the crossing. A correction per window would change the order of the jets
 after they have been selected. The flag is 0 while subtraction is disabled.
