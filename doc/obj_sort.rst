@@ -92,17 +92,18 @@ Pile-up subtraction
 Because P is one value per crossing, W − P keeps the order of W. The lists are
 therefore sorted on the raw W, and the subtraction is applied to the eight
 finished jets in the pair stage, in the cycle that loads the ``objects``
-register. No stage is added, so the timing below is that of release 1.0.
+register. No stage is added, so the timing below does not change.
 
 Estimates arrive on the ``pileup`` port with their own valid and crossing tag.
 Two are held, one for each value of bit 0 of the slot index, so that the
 estimate of crossing N + 1 may arrive before the pair of crossing N when
-crossings come closer than in the chip. An arriving estimate replaces the one held for its parity. At the
-pair, the estimate held for the parity of the jet list is used when it is valid
-and its slot index equals that of the list, and it is then released. Otherwise
-the jets pass unchanged and the pile-up fields of the beat are 0. An all-zero
-estimate, which is what a crossing with subtraction disabled carries, is not
-held, so such a crossing gives exactly the objects of release 1.0.
+crossings come closer than in the chip. An arriving estimate replaces the one
+held for its parity. At the pair, the estimate held for the parity of the jet
+list is used when it is valid and its slot index equals that of the list, and
+it is then released. Otherwise the jets pass unchanged and the pile-up fields
+of the beat are 0. An all-zero estimate, which is what a crossing with
+subtraction disabled carries, is not held, so such a crossing gives the same
+objects as a chip without subtraction.
 
 For each jet slot k, the object is the list entry with ET W − P when the entry
 is valid and W > P, and a word of zeros otherwise. Position, saturation and the

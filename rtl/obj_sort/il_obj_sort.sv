@@ -7,12 +7,12 @@ module il_obj_sort
     parameter int unsigned PLANES = FULL_PLANES
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input logic            clk,
-    input logic            rst,
-          il_eg_if.sink    region,
-          il_jet_if.sink      jet,
-          il_pileup_if.sink   pileup,
-          il_obj_if.source    objects
+    input logic             clk,
+    input logic             rst,
+          il_eg_if.sink     region,
+          il_jet_if.sink    jet,
+          il_pileup_if.sink pileup,
+          il_obj_if.source  objects
 );
 
   // sort entries: key (valid, ET, inverted index) on top, so a lower index wins a tie
@@ -142,14 +142,14 @@ module il_obj_sort
   // pile-up estimates, one held per slot index parity
   localparam int unsigned HELD = 2;
 
-  logic    [HELD-1:0]                   held_valid;
-  logic    [HELD-1:0][SLOT_INDEX_W-1:0] held_slot;
-  pileup_t [HELD-1:0]                   held_estimate;
-  logic                                 arrival_index;
-  logic                                 arrival_live;
-  logic                                 selected;
-  logic                                 pileup_used;
-  logic    [ WINDOW_ET_W-1:0]           pileup_value;
+  logic    [       HELD-1:0]                   held_valid;
+  logic    [       HELD-1:0][SLOT_INDEX_W-1:0] held_slot;
+  pileup_t [       HELD-1:0]                   held_estimate;
+  logic                                        arrival_index;
+  logic                                        arrival_live;
+  logic                                        selected;
+  logic                                        pileup_used;
+  logic    [WINDOW_ET_W-1:0]                   pileup_value;
 
   // An all-zero estimate is what a crossing with subtraction disabled sends. It is not
   // held, so such a crossing passes the sorted jets exactly as without subtraction.

@@ -5,28 +5,28 @@ module il_obj_sort_chk
     parameter int unsigned BEATS = 8,
     parameter int unsigned OUTPUT_LATENCY = 8
 ) (
-    input logic                             clk,
-    input logic                             rst,
-    input logic                             region_valid,
-    input logic        [REGION_INDEX_W-1:0] region_col,
-    input tag_t                             region_tag,
-    input logic                             jet_valid,
-    input logic        [   JET_INDEX_W-1:0] jet_col,
-    input tag_t                             jet_tag,
-    input logic                             pair,
-    input tag_t                             eg_pair_tag,
-    input tag_t                             jet_pair_tag,
+    input logic                                              clk,
+    input logic                                              rst,
+    input logic                                              region_valid,
+    input logic        [REGION_INDEX_W-1:0]                  region_col,
+    input tag_t                                              region_tag,
+    input logic                                              jet_valid,
+    input logic        [   JET_INDEX_W-1:0]                  jet_col,
+    input tag_t                                              jet_tag,
+    input logic                                              pair,
+    input tag_t                                              eg_pair_tag,
+    input tag_t                                              jet_pair_tag,
     input logic        [   JET_OBJECTS-1:0][JET_ENTRY_W-1:0] jet_pair_list,
-    input logic                             pileup_valid,
-    input tag_t                             pileup_tag,
-    input logic                             pileup_held,
-    input logic        [  SLOT_INDEX_W-1:0] pileup_held_slot,
-    input logic                             pileup_used,
-    input logic                             objects_valid,
-    input tag_t                             objects_tag,
-    input eg_object_t  [    EG_OBJECTS-1:0] objects_eg,
-    input jet_object_t [   JET_OBJECTS-1:0] objects_jet,
-    input pileup_t                          objects_pileup
+    input logic                                              pileup_valid,
+    input tag_t                                              pileup_tag,
+    input logic                                              pileup_held,
+    input logic        [  SLOT_INDEX_W-1:0]                  pileup_held_slot,
+    input logic                                              pileup_used,
+    input logic                                              objects_valid,
+    input tag_t                                              objects_tag,
+    input eg_object_t  [    EG_OBJECTS-1:0]                  objects_eg,
+    input jet_object_t [   JET_OBJECTS-1:0]                  objects_jet,
+    input pileup_t                                           objects_pileup
 );
 
   // the jet sort entry of il_obj_sort, bit for bit
@@ -133,12 +133,16 @@ module il_obj_sort_chk
   pileup_tag_match :
   assert property (@(posedge clk) disable iff (rst)
       pair && pileup_held |-> pileup_held_slot == jet_pair_tag.slot)
-  else $error("pile-up estimate of slot %0d held at the pair of slot %0d", pileup_held_slot,
-              jet_pair_tag.slot);
+  else $error("pile-up estimate of slot %0d held at this pair", pileup_held_slot);
+
+  logic pileup_valid_unknown;
+  logic pileup_tag_unknown;
+  assign pileup_valid_unknown = $isunknown(pileup_valid);
+  assign pileup_tag_unknown   = $isunknown(pileup_tag);
 
   pileup_known :
   assert property (@(posedge clk) disable iff (rst)
-      !$isunknown(pileup_valid) && (!pileup_valid || !$isunknown(pileup_tag)))
+      !pileup_valid_unknown && (!pileup_valid || !pileup_tag_unknown))
   else $error("pile-up estimate with unknown valid or tag");
 
   // subtraction against the list taken at the pair
@@ -220,26 +224,26 @@ bind il_obj_sort il_obj_sort_chk #(
     .BEATS         (BEATS),
     .OUTPUT_LATENCY(OUTPUT_LATENCY)
 ) u_obj_sort_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .region_valid (region.valid),
-    .region_col   (region.region_col),
-    .region_tag   (region.tag),
-    .jet_valid    (jet.valid),
-    .jet_col      (jet.jet_col),
-    .jet_tag      (jet.tag),
-    .pair         (pair),
-    .eg_pair_tag  (eg_tag),
-    .jet_pair_tag (jet_tag),
-    .jet_pair_list(jet_list),
-    .pileup_valid (pileup.valid),
-    .pileup_tag   (pileup.tag),
-    .pileup_held  (held_valid[selected]),
+    .clk             (clk),
+    .rst             (rst),
+    .region_valid    (region.valid),
+    .region_col      (region.region_col),
+    .region_tag      (region.tag),
+    .jet_valid       (jet.valid),
+    .jet_col         (jet.jet_col),
+    .jet_tag         (jet.tag),
+    .pair            (pair),
+    .eg_pair_tag     (eg_tag),
+    .jet_pair_tag    (jet_tag),
+    .jet_pair_list   (jet_list),
+    .pileup_valid    (pileup.valid),
+    .pileup_tag      (pileup.tag),
+    .pileup_held     (held_valid[selected]),
     .pileup_held_slot(held_slot[selected]),
-    .pileup_used  (pileup_used),
-    .objects_valid(objects.valid),
-    .objects_tag  (objects.tag),
-    .objects_eg   (objects.eg),
-    .objects_jet  (objects.jet),
-    .objects_pileup(objects.pileup)
+    .pileup_used     (pileup_used),
+    .objects_valid   (objects.valid),
+    .objects_tag     (objects.tag),
+    .objects_eg      (objects.eg),
+    .objects_jet     (objects.jet),
+    .objects_pileup  (objects.pileup)
 );

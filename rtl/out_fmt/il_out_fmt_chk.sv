@@ -18,7 +18,9 @@ module il_out_fmt_chk
 
   // a frame is a header and eight payload words
   property frame_length;
-    @(posedge clk) disable iff (rst) $rose(obj_sof) |-> obj_valid ##1 (obj_valid && !obj_sof) [* PAYLOAD_WORDS];
+    @(posedge clk) disable iff (rst) $rose(
+        obj_sof
+    ) |-> obj_valid ##1 (obj_valid && !obj_sof) [* PAYLOAD_WORDS];
   endproperty
   assert property (frame_length);
 
@@ -28,7 +30,9 @@ module il_out_fmt_chk
   assert property (sof_only_with_valid);
 
   property valid_only_in_frames;
-    @(posedge clk) disable iff (rst) obj_valid && !obj_sof |-> $past(obj_valid);
+    @(posedge clk) disable iff (rst) obj_valid && !obj_sof |-> $past(
+        obj_valid
+    );
   endproperty
   assert property (valid_only_in_frames);
 
@@ -50,7 +54,7 @@ module il_out_fmt_chk
       end
       if (obj_sof) begin
         frame_enable <= assembled_enable;
-        frame_word <= 1;
+        frame_word   <= 1;
       end else if (obj_valid) begin
         frame_word <= frame_word + 1'b1;
       end

@@ -57,9 +57,9 @@ module il_twr_cal_chk
     end else begin
       expect_valid <= {expect_valid[LATENCY-2:0], column_valid};
     end
-    expect_tag   <= {expect_tag[LATENCY-2:0], column_tag};
+    expect_tag <= {expect_tag[LATENCY-2:0], column_tag};
     expect_group <= {expect_group[LATENCY-2:0], column_group};
-    expect_bad   <= {expect_bad[LATENCY-2:0], status_bad};
+    expect_bad <= {expect_bad[LATENCY-2:0], status_bad};
     expect_masked <= {expect_masked[LATENCY-2:0], status_masked};
   end
 

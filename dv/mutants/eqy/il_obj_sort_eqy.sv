@@ -10,7 +10,9 @@ module il_obj_sort_eqy
     localparam int unsigned EG_OBJECT_W = $bits(eg_object_t),
     localparam int unsigned JET_OBJECT_W = $bits(jet_object_t),
     localparam int unsigned OBJECTS_W = TAG_W + 1 + EG_OBJECTS * EG_OBJECT_W +
-        JET_OBJECTS * JET_OBJECT_W + $bits(pileup_t)
+        JET_OBJECTS * JET_OBJECT_W + $bits(
+        pileup_t
+    )
 ) (
     input  logic                      clk,
     input  logic                      rst,
