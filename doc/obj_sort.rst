@@ -118,6 +118,19 @@ and not before the pair of crossing N − 2. In the chip it arrives about
 t(N) + 42, and the pair of N is at t(N) + 47, so one estimate at most is held
 at a time.
 
+Limits
+~~~~~~
+
+* The estimate is matched on the slot index alone. Its crossing number and
+  epoch are not compared.
+* A crossing whose estimate is missing, or arrives in the cycle of its pair or
+  later, is reported without subtraction and with zero pile-up fields. No
+  assertion requires an estimate for every crossing, so this is not flagged
+  unless a late estimate is still held at the next pair of its parity.
+* An all-zero estimate is treated as subtraction disabled. With subtraction
+  enabled, Nq or the fallback flag is always nonzero, so this differs from
+  applying P = 0 only for a jet of W 0, which the jet rule cannot produce.
+
 Timing
 ------
 
@@ -184,10 +197,12 @@ valid.
    * - stage tags
      - last beat of the crossing
 
-Synthesis puts each entry, 25 flip-flops for e/γ and 28 for jets, behind a
-clock gate of its own. With subtraction disabled the held estimates and
-``objects.pileup`` never load. The figures of il_obj_sort in ``make synth`` of the
-full build are in ``README.md`` (Measured results).
+Each entry, 25 flip-flops for e/γ and 28 for jets, has one load enable, so
+that synthesis can put it behind a clock gate of its own. With subtraction
+disabled the held estimates and ``objects.pileup`` never load. The figures of
+il_obj_sort in ``make synth`` of the full build are in ``README.md`` (Measured
+results). They were taken with 27-bit jet entries, before the excluded flag,
+and ``make synth`` has not been run since.
 
 Reset
 -----
