@@ -19,7 +19,7 @@ module tb_obj_sort_env
   localparam int unsigned MAX_JET_ET = 2 ** WINDOW_ET_W - 1;
   localparam int unsigned MAX_PILEUP = 2 ** PILEUP_W - 1;
   localparam int unsigned MAX_QUIET_COUNT = 2 ** QUIET_COUNT_W - 1;
-  // objects beat after the later last beat, as given for each build in doc/obj_sort.rst
+  // cycles from the later last beat to the objects beat, per build
   localparam int unsigned OBJECTS_LATENCY = REGION_ROWS > 1 ? 8 : 5;
 
   // loop bounds held in variables, so that testbench loops stay loops in the compiled model
@@ -620,7 +620,7 @@ module tb_obj_sort_env
     drain();
   endtask
 
-  // eight jets, W from top down in steps, at scattered positions
+  // jets with W falling in equal steps from the top, at scattered positions
   function automatic crossing_c ladder(string name, int unsigned top, int unsigned step,
                                        int unsigned count, pileup_t estimate);
     crossing_c x;
