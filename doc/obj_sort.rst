@@ -92,17 +92,18 @@ Pile-up subtraction
 Because P is one value per crossing, W − P keeps the order of W. The lists are
 therefore sorted on the raw W, and the subtraction is applied to the eight
 finished jets in the pair stage, in the cycle that loads the ``objects``
-register. No stage is added, so the timing below is that of release 1.0.
+register. No stage is added, so the timing below does not change.
 
 Estimates arrive on the ``pileup`` port with their own valid and crossing tag.
 Two are held, one for each value of bit 0 of the slot index, so that the
 estimate of crossing N + 1 may arrive before the pair of crossing N when
-crossings come closer than in the chip. An arriving estimate replaces the one held for its parity. At the
-pair, the estimate held for the parity of the jet list is used when it is valid
-and its slot index equals that of the list, and it is then released. Otherwise
-the jets pass unchanged and the pile-up fields of the beat are 0. An all-zero
-estimate, which is what a crossing with subtraction disabled carries, is not
-held, so such a crossing gives exactly the objects of release 1.0.
+crossings come closer than in the chip. An arriving estimate replaces the one
+held for its parity. At the pair, the estimate held for the parity of the jet
+list is used when it is valid and its slot index equals that of the list, and
+it is then released. Otherwise the jets pass unchanged and the pile-up fields
+of the beat are 0. An all-zero estimate, which is what a crossing with
+subtraction disabled carries, is not held, so such a crossing gives the same
+objects as a chip without subtraction.
 
 For each jet slot k, the object is the list entry with ET W − P when the entry
 is valid and W > P, and a word of zeros otherwise. Position, saturation and the
@@ -116,6 +117,19 @@ The estimate of crossing N must arrive at least one cycle before the pair of N
 and not before the pair of crossing N − 2. In the chip it arrives about
 t(N) + 42, and the pair of N is at t(N) + 47, so one estimate at most is held
 at a time.
+
+Limits
+~~~~~~
+
+* The estimate is matched on the slot index alone. Its crossing number and
+  epoch are not compared.
+* A crossing whose estimate is missing, or arrives in the cycle of its pair or
+  later, is reported without subtraction and with zero pile-up fields. No
+  assertion requires an estimate for every crossing, so this is not flagged
+  unless a late estimate is still held at the next pair of its parity.
+* An all-zero estimate is treated as subtraction disabled. With subtraction
+  enabled, Nq or the fallback flag is always nonzero, so this differs from
+  applying P = 0 only for a jet of W 0, which the jet rule cannot produce.
 
 Timing
 ------
@@ -183,10 +197,12 @@ valid.
    * - stage tags
      - last beat of the crossing
 
-Synthesis puts each entry, 25 flip-flops for e/γ and 28 for jets, behind a
-clock gate of its own. With subtraction disabled the held estimates and
-``objects.pileup`` never load. The figures of il_obj_sort in ``make synth`` of the
-full build are in ``README.md`` (Measured results).
+Each entry, 25 flip-flops for e/γ and 28 for jets, has one load enable, so
+that synthesis can put it behind a clock gate of its own. With subtraction
+disabled the held estimates and ``objects.pileup`` never load. The figures of
+il_obj_sort in ``make synth`` of the full build are in ``README.md`` (Measured
+results). They were taken with 27-bit jet entries, before the excluded flag,
+and ``make synth`` has not been run since.
 
 Reset
 -----
