@@ -317,3 +317,22 @@ minimum count, P = 36,846, and the excluded flag of the directed jets). Seed 1
 gives 742 estimates in the full build (322 enabled, 81 fallbacks, 333
 excluded jets) and 594 in the reduced build (219 enabled, 113 fallbacks, 12
 excluded jets) (``make test TESTS=unit/jet_find``).
+
+Limits
+------
+
+* The estimator has not been through ``make synth``, ``make power`` or
+  ``make pnr``, so its timing, area and power are not measured. The quiet stage
+  holds a four-operand add followed by the threshold compare, and the table
+  stage holds the 144-entry table read beside the fallback compare.
+* ``il_jet_find_pileup`` forms the pair and super-tower sums of the whole grid
+  beside those of the kept super-towers. Whether synthesis merges the
+  duplicated adders of the kept rows has not been checked.
+* The link flags are read at every used beat by the estimator and at the
+  window start by the excluded flag, so both rely on the flags being the same
+  in every beat of a crossing. The testbench never changes them within a
+  crossing.
+* A jet next to an excluded super-tower is flagged but keeps the full P, as
+  the specification states. No correction per window is made.
+* The unknown-bit assertions cannot fire in Verilator, which is a two-state
+  simulator.
