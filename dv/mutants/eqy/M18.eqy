@@ -10,6 +10,8 @@ read_slang gate/rtl/il_pkg.sv gate/rtl/if/il_cfg_if.sv gate/rtl/if/il_twr_if.sv 
 # so that a unit gives tens of partitions instead of thousands
 [script]
 prep -top il_jet_find_eqy
+# the reciprocal table is read as a ROM, which the solver takes only as logic
+memory_map
 select -set points t:*dff* %co1:+[Q] w:* %i x:* %u
 rename -hide w:* @points %d
 
