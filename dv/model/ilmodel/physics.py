@@ -10,6 +10,11 @@ JET_OBJECTS = 8
 SUM_LIMIT = (1 << 20) - 1
 SIGNED_LOW, SIGNED_HIGH = -(1 << 19), (1 << 19) - 1
 
+# pile-up estimate
+WINDOW_SUPER_TOWERS = 9
+RECIPROCAL_SHIFT = 16
+EXCLUDING = (geo.STATUS_CRC, geo.STATUS_BCID, geo.STATUS_DOWN, geo.STATUS_MASKED)
+
 
 def _placement():
     # template placement, η0 from HALO - 1 and φ0 from HALO, and the core bounds
@@ -36,6 +41,17 @@ class Towers:
 
 
 @dataclass
+class Pileup:
+    enabled: bool
+    estimate: int
+    quiet_count: int
+    quiet_sum: int
+    fallback: bool
+    excluded: np.ndarray
+    quiet: np.ndarray
+
+
+@dataclass
 class Physics:
     payload: list
     bad_any: bool
@@ -48,6 +64,8 @@ class Physics:
     jets: list
     sums: tuple
     eg_objects: list
+    pileup: Pileup = None
+    jet_objects: list = None
 
 
 def classify(em, had, settings):
@@ -253,10 +271,14 @@ def priority_summary(crossings):
             f"{totals[3]} where one fired in another plane")
 
 
+def super_towers(grid, combine=np.sum):
+    """A (ROWS, COLS) tower grid folded to its (ROWS/2, COLS/2) super-towers."""
+    return combine(grid.reshape(geo.ROWS // 2, 2, geo.COLS // 2, 2), axis=(1, 3))
+
+
 def jets(towers, settings):
-    rows, columns = geo.ROWS // 2, geo.COLS // 2
-    supers = towers.tower_et.reshape(rows, 2, columns, 2).sum(axis=(1, 3))
-    supers_sat = towers.tower_sat.reshape(rows, 2, columns, 2).any(axis=(1, 3))
+    supers = super_towers(towers.tower_et)
+    supers_sat = super_towers(towers.tower_sat, np.any)
     low, size = geo.HALO // 2, geo.CORE // 2
 
     def shifted(array, row, column):
@@ -277,6 +299,52 @@ def jets(towers, settings):
 
     return [(int(position), int(window.flat[position]), bool(window_sat.flat[position]))
             for position in np.flatnonzero(found)]
+
+
+def reciprocal(count):
+    return (WINDOW_SUPER_TOWERS * (1 << RECIPROCAL_SHIFT) + count // 2) // count
+
+
+def excluded_super_towers(status):
+    """Super-towers holding a tower of a link that is bad or masked in the crossing."""
+    dead = np.isin(np.asarray(status)[geo.TOWER_LINK], EXCLUDING)
+    return super_towers(dead, np.any)
+
+
+def pileup(towers, status, settings):
+    excluded = excluded_super_towers(status)
+    if not settings.pileup_enable:
+        nothing = np.zeros_like(excluded)
+        return Pileup(False, 0, 0, 0, False, nothing, nothing)
+
+    supers = super_towers(towers.tower_et)
+    quiet = ~excluded & (supers < settings.pileup_quiet)
+    count = int(quiet.sum())
+    total = int(supers[quiet].sum())
+    if count == 0 or count < settings.pileup_min_count:
+        return Pileup(True, settings.pileup_fallback, count, total, True, excluded, quiet)
+    estimate = (total * reciprocal(count) + (1 << (RECIPROCAL_SHIFT - 1))) >> RECIPROCAL_SHIFT
+    return Pileup(True, estimate, count, total, False, excluded, quiet)
+
+
+def window_excluded(excluded):
+    """Excluded flag of every jet position, from the nine super-towers of its window."""
+    low, size = geo.HALO // 2, geo.CORE // 2
+    flags = np.zeros((size, size), dtype=bool)
+    for row in range(3):
+        for column in range(3):
+            flags |= excluded[low - 1 + row:low - 1 + row + size,
+                              low - 1 + column:low - 1 + column + size]
+    return flags
+
+
+def subtract(ranked, estimate):
+    """The jet objects: W - P in the order of W, with the jets at or below P dropped."""
+    if not estimate.enabled:
+        return [(position, et, sat, False) for position, et, sat in ranked]
+    flags = window_excluded(estimate.excluded)
+    return [(position, et - estimate.estimate, sat, bool(flags.flat[position]))
+            for position, et, sat in ranked if et > estimate.estimate]
 
 
 def energy_sums(towers, settings):
@@ -317,18 +385,21 @@ def process(raw, status, settings):
         eg_objects.append((region, int(codes[region]), int(cluster_et.flat[region]),
                            bool(cluster_sat.flat[region])))
     ranked = sorted(found, key=lambda jet: (-jet[1], jet[0]))[:JET_OBJECTS]
+    estimate = pileup(towers, status, settings)
+    jet_objects = subtract(ranked, estimate)
 
     payload = [0] * 32
     for slot, (region, region_code, et, sat) in enumerate(eg_objects):
         payload[slot] = 1 << 31 | region_code << 21 | region << 15 | sat << 14 | et
-    for slot, (position, et, sat) in enumerate(ranked):
-        payload[12 + slot] = 1 << 31 | position << 20 | sat << 19 | et
+    for slot, (position, et, sat, excluded) in enumerate(jet_objects):
+        payload[12 + slot] = 1 << 31 | excluded << 26 | position << 20 | sat << 19 | et
     payload[20] = sum_word(total, saturated, False)
     payload[21] = sum_word(ex, saturated, True)
     payload[22] = sum_word(ey, saturated, True)
     bad = [bool(value in (geo.STATUS_CRC, geo.STATUS_BCID, geo.STATUS_DOWN)) for value in status]
     payload[23] = sum(1 << link for link in range(min(32, geo.LINKS)) if bad[link])
     payload[24] = sum(1 << (link - 32) for link in range(32, geo.LINKS) if bad[link])
+    payload[24] |= estimate.estimate << 4 | estimate.quiet_count << 20 | estimate.fallback << 28
     for word in range(7):
         value = 0
         for n in range(10):
@@ -340,7 +411,7 @@ def process(raw, status, settings):
     flag_any = any(word >> 14 & 1 for word in payload[:12]) or any(
         word >> 19 & 1 for word in payload[12:20]) or any(word >> 20 & 3 for word in payload[20:23])
     return Physics(payload, any(bad), bool(flag_any), towers, code, eflag, cluster_et, cluster_sat,
-                   ranked, (total, ex, ey, saturated), eg_objects)
+                   ranked, (total, ex, ey, saturated), eg_objects, estimate, jet_objects)
 
 
 def frame_words(physics, bcid, epoch, selfcheck):
