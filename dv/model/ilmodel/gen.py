@@ -18,6 +18,7 @@ from .gen_meet_ctl import META_TESTS
 from .gen_meet_waits import WAITS_TESTS
 from .gen_power import power_tests
 from .gen_monitor import MONITOR_TESTS
+from .gen_pileup_physics import PILEUP_PHYSICS_TESTS
 from .gen_readout import READOUT_TESTS
 from .gen_restart import RESTART_TESTS
 from .gen_retune import RETUNE_TESTS
@@ -998,6 +999,7 @@ TESTS.update(RESTART_TESTS)
 TESTS.update(ALIGN_TESTS)
 TESTS.update(RETUNE_TESTS)
 TESTS.update(HOT_TESTS)
+TESTS.update(PILEUP_PHYSICS_TESTS)
 
 
 def main(argv=None):
