@@ -36,7 +36,8 @@ records.
        writes the ``obj`` lines)
    * - ``physics.py``
      - tower calibration, class coder, overrides, planes and templates, regions,
-       jets, energy sums, selection, payload and header words
+       jets, energy sums, selection, pile-up estimate and subtraction, payload
+       and header words
    * - ``regs.py``
      - register map, field masks and reset values, one bank of committed
        settings (``Settings``)
@@ -81,6 +82,9 @@ records.
        pulses of the sink, in-block reads of ``RO_OCCUPANCY`` and
        ``RO_THROTTLE_COUNT`` and the witness states of the copy start,
        registered in the test table of ``gen.py``
+   * - ``gen_pileup_physics.py``
+     - ``physics_pileup`` and ``pileup_small``, registered in the test table of
+       ``gen.py``
    * - ``gen_power.py``
      - ``power_low`` and ``power_full`` of ``make power``, registered in the
        test table of ``gen.py``
@@ -170,6 +174,49 @@ show either value (two cycles after a slot boundary or a commit, three after a
 counter increment). A generated read that falls in such a window, or a
 stimulus that breaks the rules of the test case format, stops the generator
 with an error instead of writing a guess.
+
+Pile-up subtraction
+-------------------
+
+The estimate is made per crossing from the calibrated towers and the link
+statuses of the crossing, after pattern injection, so an injected link counts
+as good. The super-tower sums S are those of the jet rule, over the whole grid
+with the halo. A super-tower is excluded when one of its four towers comes
+from a link with status CRC error, crossing mismatch, down or masked. The
+model finds the link of each tower from the geometry table and folds the flags
+to super-towers, and a model check compares the result with the two links per
+super-tower that the specification names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Model
+   * - quiet super-tower
+     - not excluded and S below ``QUIET_THRESHOLD``
+   * - Nq, Σq
+     - count and sum of S of the quiet super-towers
+   * - R(n)
+     - (9 × 65536 + n div 2) div n, computed in Python integers
+   * - P
+     - (Σq × R(Nq) + 32768) >> 16, or ``PILEUP_FALLBACK`` with the fallback
+       flag when Nq is 0 or below ``MIN_COUNT``
+   * - jet object k
+     - entry k of the ordered jet list with ET W − P when W > P, otherwise
+       dropped, so the objects that remain keep the order of W
+   * - excluded flag
+     - set when one of the nine super-towers of the jet window is excluded
+
+Nothing of this is computed while ``PILEUP_CTRL.ENABLE`` is clear in the bank
+of the crossing. The jet objects are then those of the ordered list, and word
+24 carries only the bad flags of links 32 to 35. With subtraction enabled,
+word 24 also holds P in bits 19:4, Nq in bits 27:20 and the fallback flag in
+bit 28. ``Physics.jets`` keeps the ordered list before subtraction, and
+``Physics.pileup`` and ``Physics.jet_objects`` hold the estimate and the jet
+objects that were sent. ``JET_RATE`` is counted from the jet rule, as before.
+
+The header status bit for a saturated or overflow bit is taken from the payload
+after the subtraction, so a saturated jet that is dropped no longer sets it.
 
 Monitoring
 ----------
@@ -448,6 +495,12 @@ Where the specification leaves a choice, the model takes the reading below.
    * - resync or test pulse with the crossing-zero that starts the slot
      - the resync finds no request and commits nothing, the test pulse
        injects crossing 0 and triggers the spy buffer
+   * - Nq in word 24 of a crossing on the fallback
+     - the count of quiet super-towers, not 0
+   * - geometry mask and pile-up
+     - the geometry mask does not change S, so a masked group can be quiet
+   * - output status bit 1 after a jet is dropped
+     - taken from the payload that is sent
 
 A write of ``CTRL.RESTART`` that completes in a phase-0 cycle of a running
 slot drains from that slot on, and one that completes in the cycle of the
@@ -597,19 +650,40 @@ Top-level tests
      - dense crossings followed by sparse and empty ones, in the readout one
        pipeline depth later, across resets in mid-traffic and on the trigger
        path, listed with the testbench tests
+   * - ``physics_pileup``
+     - the 2,000 crossings of ``physics`` with EM energy 1 added to every tower
+       for the first 1,000 crossings and 3 for the rest, a CRC error or a
+       crossing mismatch on about 0.4% of the link frames, link 35 masked,
+       ``JET_SEED`` 20, ``QUIET_THRESHOLD`` 28, ``MIN_COUNT`` 100 and
+       ``PILEUP_FALLBACK`` 160
+   * - ``pileup_small``
+     - 400 crossings of the reduced build built from chosen super-tower sums:
+       all quiet, a central jet, sums on the quiet threshold, busy grids on the
+       fallback, no quiet super-tower, a CRC error or crossing mismatch beside a
+       jet, random mixtures, a link down for five crossings every 50, and link
+       4 replaced by pattern injection on every tenth crossing, once while it
+       is down
 
 Every test ends with ``CTRL.RESTART`` and six drain slots, so that the slot has
 stopped before the final idle cycles and every crossing has its slot block.
 
 The tests of ``dv/tb/tests_reduced.list`` run in the reduced build, where the
-traffic generators place their deposits by the sizes of the build. Three of
-them are listed only there (``physics_eg``, ``monitor_small`` and
-``readout_small``), and the others are also full-build tests. ``regs`` there
+traffic generators place their deposits by the sizes of the build. Four of
+them are listed only there (``physics_eg``, ``monitor_small``,
+``readout_small`` and ``pileup_small``), and the others are also full-build
+tests. ``regs`` there
 reads every shadow register of the full build, those that the reduced build
 does not use included, and ``PLANE_CTRL`` with its unused plane bits.
 ``eg_priority`` checks every decoy against the model before it writes the
 case, and stops with an error when a pattern does not give the intended
 firing, cluster ET or saturation flag.
+``pileup_small`` works out P, Nq, the fallback flag and the jet of every
+crossing on its own, from the energies it placed, the links it spoiled and
+exact fractions, and stops with an error where the model differs.
+
+The expectation files of ``physics_pileup`` and ``pileup_small`` have notes
+that give the range of Nq and P, the crossings on the fallback and with an
+excluded super-tower, and the jets reported, flagged and dropped.
 
 The expectation file of every test has a ``priority`` note, in which the model
 counts over all crossings the regions with a candidate, the regions with more

@@ -1033,6 +1033,17 @@ Top-level tests
        the capture that follows the CRC error, ``SPY_CTRL``, ``SPY_STATUS``,
        ``IRQ_STATUS.SPY_DONE``, ``irq`` and the link counters
      - passed
+   * - ``physics_pileup``
+     - the 2,001 crossings of ``physics`` with a uniform background of EM
+       energy 1 on every tower, then 3 from crossing 1,000, CRC errors and
+       crossing mismatches on about 0.4% of the link frames, link 35 masked,
+       subtraction enabled (``QUIET_THRESHOLD`` 28, ``MIN_COUNT`` 100,
+       ``PILEUP_FALLBACK`` 160) and ``JET_SEED`` 20
+     - every frame exact with P, Nq and the fallback flag in word 24, jets
+       reduced by P, dropped and flagged, latency 54, output crossing number
+       equal to the input plus six
+     - not in the ``make ci`` run, failed in ``make test`` on the stubs of
+       il_jet_find and il_obj_sort, listed in ``dv/known_failures.txt``
 
 Every readout test reads ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``,
 ``RO_WINDOW_ERROR_COUNT``, ``RO_WATERMARK`` and ``IRQ_STATUS`` at the end.
@@ -1201,6 +1212,16 @@ written with ``--geometry reduced``.
      - the full-build case at reduced size, over input links 6, 7, 0 and 1
      - as in the full build
      - passed
+   * - ``pileup_small``
+     - 401 crossings over the nine super-towers: all quiet, a central jet,
+       sums on the quiet threshold, busy grids on the fallback, none quiet, a
+       CRC error or crossing mismatch on one link, random mixtures, a link
+       down for five crossings every 50, and link 4 injected on every tenth
+       crossing, once while it is down
+     - every frame exact, with every Nq from 0 to 9, excluded super-towers,
+       flagged and dropped jets, latency 54
+     - not in the ``make ci`` run, failed in ``make test`` on the stubs of
+       il_jet_find and il_obj_sort, listed in ``dv/known_failures.txt``
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
@@ -1386,6 +1407,15 @@ The model has its own checks, the ``check_*`` functions of the files in
        levels, disabled planes and self-check, halo assignment, jets, sum
        rounding, output words
      - 8
+   * - ``check_pileup.py``
+     - the estimate on a uniform background and around the quiet threshold,
+       Nq below, at and above the minimum count, a minimum of 0, all and none
+       quiet, an excluded halo row for every bad status, exclusion and the
+       excluded flag against the link rule of the specification for every
+       link, R(n) against exact fractions, the widths at their limits, the
+       drop at the tail, jet words beside a CRC error, the disabled case and
+       the reduced build
+     - 12
    * - ``check_readout.py``
      - record layout, window edges, windows before a restart, drops while
        held and after a release, accepts too close, library frames, throttle

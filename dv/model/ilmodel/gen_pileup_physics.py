@@ -1,6 +1,7 @@
 import numpy as np
 
 from . import geometry as geo
+from . import monitor as mon
 from . import physics
 from . import regs
 from . import traffic
@@ -185,6 +186,13 @@ def small_crossing(rng, kind):
 
 
 SMALL_KINDS = ("quiet", "jet", "edge", "busy", "none", "bad", "random")
+INJECTED_LINK = 4
+
+
+def inject(raw, pattern):
+    """The grid with the towers of the injected link taken from the pattern grid."""
+    rows, columns = np.indices(raw.shape)
+    return np.where(link_of(rows, columns) == INJECTED_LINK, pattern, raw)
 
 
 @test
@@ -197,6 +205,17 @@ def pileup_small():
     case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
     seed = regs.SHADOW[regs.JET_SEED][1]
 
+    # link 4 replaced by a pattern on test-pulse crossings, one of them while it is down
+    pattern = spread(rng.integers(0, 2 * SMALL_QUIET, (3, 3)))
+    words = geo.pack_links(pattern)
+    for word in range(8):
+        case.stim.write(mon.pattern(word, INJECTED_LINK), int(words[INJECTED_LINK, word]))
+    case.stim.write(mon.inject_select(0), 1 << INJECTED_LINK)
+    case.stim.write(mon.INJECT_CTRL, mon.INJECT_ENABLE)
+    pulses = set(range(7, 400, 10))
+    case.notes.append(f"link {INJECTED_LINK} injected on the test pulses of crossings 7, 17, 27 "
+                      "and so on, and down from crossing 45 to 49")
+
     plan = []
     for number in range(400):
         kind = SMALL_KINDS[number % len(SMALL_KINDS)] if number < 140 else "random"
@@ -207,12 +226,12 @@ def pileup_small():
     zeros = {0} | {number + 5 for number in range(45, 400, 50)}
     down = {}
     for first in range(45, 400, 50):
-        link = int(rng.integers(geo.LINKS))
+        link = INJECTED_LINK if first == 45 else int(rng.integers(geo.LINKS))
         for number in range(first, first + 5):
             down[number] = link
 
     for number, (kind, raw, bad) in enumerate(plan):
-        slot = case.slot(raw, fc=int(number in zeros))
+        slot = case.slot(raw, fc=int(number in zeros) | mon.TEST_PULSE * (number in pulses))
         for link in bad:
             if rng.random() < 0.5:
                 case.frame(slot, link).crcxor = int(rng.integers(1, 0x10000))
@@ -226,6 +245,9 @@ def pileup_small():
     for number, crossing in enumerate(model.crossings[:len(plan)]):
         kind, raw, bad = plan[number]
         lost = bad + ([down[number]] if number in down else [])
+        if number in pulses:
+            raw = inject(raw, pattern)
+            lost = [link for link in lost if link != INJECTED_LINK]
         estimate, count, fallback, jet, excluded = expected_small(raw, lost, seed)
         result = crossing.physics
         seen = (result.pileup.estimate, result.pileup.quiet_count, result.pileup.fallback)
