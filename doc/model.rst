@@ -657,12 +657,14 @@ Top-level tests
        ``JET_SEED`` 20, ``QUIET_THRESHOLD`` 28, ``MIN_COUNT`` 100 and
        ``PILEUP_FALLBACK`` 160
    * - ``pileup_small``
-     - 400 crossings of the reduced build built from chosen super-tower sums:
+     - 460 crossings of the reduced build built from chosen super-tower sums:
        all quiet, a central jet, sums on the quiet threshold, busy grids on the
        fallback, no quiet super-tower, a CRC error or crossing mismatch beside a
-       jet, random mixtures, a link down for five crossings every 50, and link
-       4 replaced by pattern injection on every tenth crossing, once while it
-       is down
+       jet, a jet saturated only by a halo tower, random mixtures, a link down
+       for five crossings every 50, and link 4 replaced by pattern injection on
+       every tenth crossing, once while it is down. A commit at a resync in
+       crossing 403 raises ``PILEUP_FALLBACK`` from 200 to 65535, which drops
+       every jet of a crossing on the fallback
 
 Every test ends with ``CTRL.RESTART`` and six drain slots, so that the slot has
 stopped before the final idle cycles and every crossing has its slot block.
@@ -679,7 +681,9 @@ case, and stops with an error when a pattern does not give the intended
 firing, cluster ET or saturation flag.
 ``pileup_small`` works out P, Nq, the fallback flag and the jet of every
 crossing on its own, from the energies it placed, the links it spoiled and
-exact fractions, and stops with an error where the model differs.
+exact fractions, and stops with an error where the model differs. For the
+crossings with a saturated halo tower it also checks that header status bit 1
+is set exactly when the jet is sent.
 
 The expectation files of ``physics_pileup`` and ``pileup_small`` have notes
 that give the range of Nq and P, the crossings on the fallback and with an

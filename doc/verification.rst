@@ -1213,13 +1213,15 @@ written with ``--geometry reduced``.
      - as in the full build
      - passed
    * - ``pileup_small``
-     - 401 crossings over the nine super-towers: all quiet, a central jet,
+     - 461 crossings over the nine super-towers: all quiet, a central jet,
        sums on the quiet threshold, busy grids on the fallback, none quiet, a
-       CRC error or crossing mismatch on one link, random mixtures, a link
-       down for five crossings every 50, and link 4 injected on every tenth
-       crossing, once while it is down
+       CRC error or crossing mismatch on one link, a jet saturated by a halo
+       tower, random mixtures, a link down for five crossings every 50, link
+       4 injected on every tenth crossing (once while it is down), and
+       ``PILEUP_FALLBACK`` raised from 200 to 65535 by a commit at a resync
      - every frame exact, with every Nq from 0 to 9, excluded super-towers,
-       flagged and dropped jets, latency 54
+       flagged and dropped jets, saturated jets dropped on the fallback with
+       header status bit 1 clear, latency 54
      - not in the ``make ci`` run, failed in ``make test`` on the stubs of
        il_jet_find and il_obj_sort, listed in ``dv/known_failures.txt``
 

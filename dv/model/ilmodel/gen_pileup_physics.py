@@ -111,7 +111,9 @@ def physics_pileup():
 
 SMALL_QUIET = 16
 SMALL_MIN_COUNT = 4
-SMALL_FALLBACK = 200
+SMALL_FALLBACKS = (200, 0xFFFF)
+SMALL_CROSSINGS = 460
+SMALL_RETUNE = 401
 
 
 def spread(supers):
@@ -125,43 +127,67 @@ def spread(supers):
     return raw
 
 
+def saturated_grid(rng):
+    """Busy super-towers, 8184 in the centre and a saturated EM code on halo tower (5, 5), so
+    that only the jet word can carry a saturated bit."""
+    busy = rng.permutation([0, 1, 2, 3, 5, 6, 7])[:5]
+    supers = rng.integers(0, SMALL_QUIET, (3, 3))
+    supers.flat[busy] = rng.integers(SMALL_QUIET, 25, busy.size)
+    supers[1, 1] = supers[2, 2] = 0
+    raw = spread(supers)
+    raw[2:4, 2:4] = 0xE0
+    raw[5, 5] = traffic.SATURATED
+    return raw
+
+
 def link_of(row, column):
     return geo.ROWS // 2 * (column % 3) + row // 2
 
 
-def expected_small(raw, bad, seed):
+def em_et(code):
+    """EM tower ET with the reset row factor 1023."""
+    if code == 0xFF:
+        return 4095
+    exponent, mantissa = code >> 5, code & 0x1F
+    energy = mantissa if exponent == 0 else (32 + mantissa) << (exponent - 1)
+    return (energy * 1023 + 512) >> 10
+
+
+def expected_small(raw, bad, seed, fallback_value):
     """P, Nq, the fallback flag and the jet object, worked out apart from the model."""
     from fractions import Fraction
 
-    energy = (raw & 0xFF).astype(np.int64)
     half = geo.ROWS // 2
     supers = np.zeros((half, half), dtype=np.int64)
     excluded = np.zeros((half, half), dtype=bool)
+    saturated = False
     for row in range(geo.ROWS):
         for column in range(geo.COLS):
             if link_of(row, column) in bad:
                 excluded[row // 2, column // 2] = True
             else:
-                supers[row // 2, column // 2] += energy[row, column]
+                supers[row // 2, column // 2] += em_et(int(raw[row, column]) & 0xFF)
+                saturated |= int(raw[row, column]) & 0xFF == 0xFF
     quiet = ~excluded & (supers < SMALL_QUIET)
     count, total = int(quiet.sum()), int(supers[quiet].sum())
     fallback = count < max(SMALL_MIN_COUNT, 1)
     if fallback:
-        estimate = SMALL_FALLBACK
+        estimate = fallback_value
     else:
         reciprocal = int(Fraction(9 * 65536, count) + Fraction(1, 2))
         estimate = int(Fraction(total * reciprocal, 65536) + Fraction(1, 2))
 
     centre = supers[1, 1]
-    jet = None
+    jets = []
     if (centre >= seed and all(centre > supers[i, j] for i, j in ((0, 0), (0, 1), (0, 2), (1, 0)))
-            and all(centre >= supers[i, j] for i, j in ((1, 2), (2, 0), (2, 1), (2, 2)))):
-        jet = int(supers.sum())
-    return estimate, count, fallback, jet, bool(excluded.any())
+            and all(centre >= supers[i, j] for i, j in ((1, 2), (2, 0), (2, 1), (2, 2)))
+            and supers.sum() > estimate):
+        jets = [(0, int(supers.sum()) - estimate, saturated, bool(excluded.any()))]
+    return estimate, count, fallback, jets
 
 
 def small_crossing(rng, kind):
-    """Super-tower sums and bad links of one crossing of the given kind."""
+    """Raw towers and bad links of one crossing of the given kind."""
     supers = rng.integers(0, SMALL_QUIET, (3, 3))
     bad = []
     if kind == "jet":
@@ -177,15 +203,17 @@ def small_crossing(rng, kind):
     elif kind == "bad":
         supers[1, 1] = rng.integers(40, 125)
         bad = [int(rng.integers(geo.LINKS))]
+    elif kind == "saturated":
+        return saturated_grid(rng), bad
     elif kind == "random":
         supers = np.where(rng.random((3, 3)) < 0.3, rng.integers(SMALL_QUIET, 125, (3, 3)),
                           supers)
         if rng.random() < 0.15:
             bad = [int(rng.integers(geo.LINKS))]
-    return supers, bad
+    return spread(supers), bad
 
 
-SMALL_KINDS = ("quiet", "jet", "edge", "busy", "none", "bad", "random")
+SMALL_KINDS = ("quiet", "jet", "edge", "busy", "none", "bad", "saturated", "random")
 INJECTED_LINK = 4
 
 
@@ -200,7 +228,7 @@ def pileup_small():
     case = Case("pileup_small", 25)
     rng = case.rng
     settings = pileup_settings(quiet=SMALL_QUIET, min_count=SMALL_MIN_COUNT,
-                               fallback=SMALL_FALLBACK)
+                               fallback=SMALL_FALLBACKS[0])
     case.start(settings)
     case.skew = rng.integers(0, geo.MAX_SKEW + 1, geo.LINKS)
     seed = regs.SHADOW[regs.JET_SEED][1]
@@ -212,26 +240,29 @@ def pileup_small():
         case.stim.write(mon.pattern(word, INJECTED_LINK), int(words[INJECTED_LINK, word]))
     case.stim.write(mon.inject_select(0), 1 << INJECTED_LINK)
     case.stim.write(mon.INJECT_CTRL, mon.INJECT_ENABLE)
-    pulses = set(range(7, 400, 10))
+    pulses = set(range(7, SMALL_CROSSINGS, 10))
     case.notes.append(f"link {INJECTED_LINK} injected on the test pulses of crossings 7, 17, 27 "
                       "and so on, and down from crossing 45 to 49")
+    case.notes.append(f"PILEUP_FALLBACK {SMALL_FALLBACKS[0]}, then {SMALL_FALLBACKS[1]} from the "
+                      f"resync in crossing {SMALL_RETUNE + 2}")
 
     plan = []
-    for number in range(400):
-        kind = SMALL_KINDS[number % len(SMALL_KINDS)] if number < 140 else "random"
-        supers, bad = small_crossing(rng, kind if number else "quiet")
-        plan.append((kind, spread(supers), bad))
+    for number in range(SMALL_CROSSINGS):
+        directed = number < 160 or number > SMALL_RETUNE + 2
+        kind = SMALL_KINDS[number % len(SMALL_KINDS)] if directed else "random"
+        plan.append((kind, *small_crossing(rng, kind if number else "quiet")))
 
     # a down link every 50 crossings, aligned again at the crossing-zero five crossings later
-    zeros = {0} | {number + 5 for number in range(45, 400, 50)}
+    zeros = {0} | {number + 5 for number in range(45, SMALL_CROSSINGS - 5, 50)}
     down = {}
-    for first in range(45, 400, 50):
+    for first in range(45, SMALL_CROSSINGS - 5, 50):
         link = INJECTED_LINK if first == 45 else int(rng.integers(geo.LINKS))
         for number in range(first, first + 5):
             down[number] = link
 
     for number, (kind, raw, bad) in enumerate(plan):
-        slot = case.slot(raw, fc=int(number in zeros) | mon.TEST_PULSE * (number in pulses))
+        fc = int(number in zeros) | mon.TEST_PULSE * (number in pulses)
+        slot = case.slot(raw, fc=fc | 2 * (number == SMALL_RETUNE + 2))
         for link in bad:
             if rng.random() < 0.5:
                 case.frame(slot, link).crcxor = int(rng.integers(1, 0x10000))
@@ -239,25 +270,38 @@ def pileup_small():
                 case.frame(slot, link).bcid ^= 1 << int(rng.integers(0, 12))
         if number in down:
             case.drop(slot, down[number])
+        if number == SMALL_RETUNE:
+            case.apb_write(slot, 1, regs.PILEUP_FALLBACK, SMALL_FALLBACKS[1], err=0)
+            case.apb_write(slot, 3, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
     case.finish(spread(np.zeros((3, 3), dtype=np.int64)))
 
     model = case.run()
+    dropped_saturated = 0
     for number, crossing in enumerate(model.crossings[:len(plan)]):
         kind, raw, bad = plan[number]
         lost = bad + ([down[number]] if number in down else [])
         if number in pulses:
             raw = inject(raw, pattern)
             lost = [link for link in lost if link != INJECTED_LINK]
-        estimate, count, fallback, jet, excluded = expected_small(raw, lost, seed)
+        fallback_value = SMALL_FALLBACKS[number > SMALL_RETUNE + 2]
+        estimate, count, fallback, jets = expected_small(raw, lost, seed, fallback_value)
         result = crossing.physics
         seen = (result.pileup.estimate, result.pileup.quiet_count, result.pileup.fallback)
         if seen != (estimate, count, fallback):
             raise ModelError(f"pileup_small crossing {number} ({kind}): the generator works out "
                              f"P, Nq, fallback {(estimate, count, fallback)}, the model gives "
                              f"{seen}")
-        wanted = [] if jet is None or jet <= estimate else [(0, jet - estimate, False, excluded)]
-        if result.jet_objects != wanted:
+        if result.jet_objects != jets:
             raise ModelError(f"pileup_small crossing {number} ({kind}): the generator works out "
-                             f"the jets {wanted}, the model gives {result.jet_objects}")
+                             f"the jets {jets}, the model gives {result.jet_objects}")
+
+        # the saturated bit of the header follows the jet word that is sent
+        if kind == "saturated":
+            flagged = bool(crossing.words[0] >> 17 & 1)
+            if flagged != bool(jets):
+                raise ModelError(f"pileup_small crossing {number}: header status bit 1 is "
+                                 f"{int(flagged)} with {len(jets)} jets sent")
+            dropped_saturated += not jets
     case.notes.extend(summary(model))
+    case.notes.append(f"{dropped_saturated} saturated jets dropped on the fallback")
     return case
