@@ -165,6 +165,12 @@ def check_width_limits():
     for count in range(1, 145):
         assert count * 4094 * physics.reciprocal(count) < 1 << 32
 
+    # the rounding of R lifts P above 9 * 4094 for some counts, up to 36,850 at Nq 119,
+    # which still fits the 16-bit field
+    largest = max((count * 4094 * physics.reciprocal(count) + 32768) >> 16
+                  for count in range(1, 145))
+    assert largest == 36850 < 1 << 16
+
     # the same through calibration: 0xFE, 0x60 and 0x02 give tower ET 3964, 128 and 2
     raw = np.zeros((geo.ROWS, geo.COLS), dtype=np.uint32)
     raw[0::2, 0::2] = 0xFE
