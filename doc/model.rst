@@ -222,7 +222,7 @@ The model computes P from the formula. The specification gives 36,846 as the
 largest P, but the rounding of R(n) lets P reach 36,850 (Nq 119 with every
 quiet S at 4094), which still fits its 16 bits. For the same reason P can
 differ from nine times the mean quiet S, rounded, by up to 4 near the top of
-the range and by at most 1 while the mean S is below 100.
+the range and by at most 1 while the mean S is 100 or less.
 
 Monitoring
 ----------
