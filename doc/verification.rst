@@ -1042,8 +1042,8 @@ Top-level tests
      - every frame exact with P, Nq and the fallback flag in word 24, jets
        reduced by P, dropped and flagged, latency 54, output crossing number
        equal to the input plus six
-     - not in the ``make ci`` run, failed in ``make test`` on the stubs of
-       il_jet_find and il_obj_sort, listed in ``dv/known_failures.txt``
+     - passed in ``make test`` on the pile-up RTL of 47a075c, not in a
+       ``make ci`` run
 
 Every readout test reads ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``,
 ``RO_WINDOW_ERROR_COUNT``, ``RO_WATERMARK`` and ``IRQ_STATUS`` at the end.
@@ -1222,8 +1222,9 @@ written with ``--geometry reduced``.
      - every frame exact, with every Nq from 0 to 9, excluded super-towers,
        flagged and dropped jets, saturated jets dropped on the fallback with
        header status bit 1 clear, latency 54
-     - not in the ``make ci`` run, failed in ``make test`` on the stubs of
-       il_jet_find and il_obj_sort, listed in ``dv/known_failures.txt``
+     - failed in ``make test`` on the pile-up RTL of 47a075c (the
+       ``pileup_tag_match`` assertion of il_obj_sort stops the run at the
+       first crossing), listed in ``dv/known_failures.txt``
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
