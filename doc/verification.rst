@@ -1033,6 +1033,55 @@ Top-level tests
        the capture that follows the CRC error, ``SPY_CTRL``, ``SPY_STATUS``,
        ``IRQ_STATUS.SPY_DONE``, ``irq`` and the link counters
      - passed
+   * - ``pileup_known``
+     - 40 crossings of one uniform tower code on all 576 towers, 10 codes in
+       turn, with up to 20 hot super-towers at least two apart in the core
+       or the whole grid, pile-up subtraction committed before the
+       crossing-zero
+     - every frame exact, and P, Nq, the fallback flag and the eight jet
+       words also worked out by the generator from the tower codes, the
+       super-tower count and the estimate formula, apart from the model
+     - not run
+   * - ``pileup_min_count``
+     - Nq one below, at and one above ``MIN_COUNT`` (96), twice each, then a
+       ramp of 60 crossings in which the quiet sums rise and Nq falls from
+       108 to 84 and back
+     - every frame exact, with the fallback value and flag below
+       ``MIN_COUNT`` and the estimate at and above it, and Nq of every
+       crossing as the generator counts it
+     - not run
+   * - ``pileup_all_quiet``
+     - every super-tower quiet at ``QUIET_THRESHOLD`` 4095 and ``MIN_COUNT``
+       144, all 144 sums at 4094 (the largest Σq, giving P 36,846), at 4093
+       and at 0, and random sums below the threshold
+     - every frame exact, P and Nq 144 as the generator works them out
+     - not run
+   * - ``pileup_none_quiet``
+     - every super-tower sum at or above ``QUIET_THRESHOLD`` 40 with
+       ``MIN_COUNT`` 0, among them every sum equal to the threshold, then
+       every sum one below it
+     - every frame exact, Nq 0 with the fallback value and flag, then Nq 144
+       with the estimate
+     - not run
+   * - ``pileup_bad_links``
+     - the three links of halo row pair 11 masked, their unmask committed
+       at a resync and their realignment at a crossing-zero, CRC errors on
+       link 18 and on links 30 and 6 of one row pair, link 25 silent for 10
+       crossings and aligned again at a crossing-zero, each in its own
+       crossings
+     - every frame exact, every link status as the case means, and Nq of
+       every crossing equal to 144 less the excluded and the busy
+       super-towers as the generator counts them, with P
+     - not run
+   * - ``pileup_jet_flag``
+     - link 15 masked and CRC errors on link 32 in every other crossing,
+       jets centred beside each of them (super-tower rows 2 to 4 and 7 to 9)
+       and jets one row past their windows (rows 5 and 6), quiet sums near
+       32 and jet windows poorer and richer than 9 times that
+     - every frame exact, and the eight jet words worked out by the
+       generator: ET W − P, the excluded flag in bit 26 where a row pair of
+       the window has a bad or masked link, and the jets with W ≤ P dropped
+     - not run
 
 Every readout test reads ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``,
 ``RO_WINDOW_ERROR_COUNT``, ``RO_WATERMARK`` and ``IRQ_STATUS`` at the end.
@@ -1201,6 +1250,13 @@ written with ``--geometry reduced``.
      - the full-build case at reduced size, over input links 6, 7, 0 and 1
      - as in the full build
      - passed
+   * - ``pileup_known``, ``pileup_min_count``, ``pileup_all_quiet``,
+       ``pileup_none_quiet``, ``pileup_bad_links``
+     - the full-build cases on the 9 super-towers of the reduced build, with
+       ``MIN_COUNT`` 6 in ``pileup_min_count`` and 4 in ``pileup_bad_links``
+       and the masked halo row pair on links 2, 5 and 8
+     - as in the full build
+     - not run
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
