@@ -1058,10 +1058,12 @@ Top-level tests
      - not run
    * - ``pileup_none_quiet``
      - every super-tower sum at or above ``QUIET_THRESHOLD`` 40 with
-       ``MIN_COUNT`` 0, among them every sum equal to the threshold, then
-       every sum one below it
-     - every frame exact, Nq 0 with the fallback value and flag, then Nq 144
-       with the estimate
+       ``MIN_COUNT`` 0, among them every sum equal to the threshold, a jet
+       whose only saturated tower is a HAD layer in the halo and whose W is
+       below the fallback, then every sum one below the threshold
+     - every frame exact, Nq 0 with the fallback value and flag, the
+       saturated jet dropped and with it the saturated bit of the header
+       status, then Nq 144 with the estimate
      - not run
    * - ``pileup_bad_links``
      - the three links of halo row pair 11 masked, their unmask committed

@@ -437,6 +437,15 @@ def pileup_none_quiet():
     for _ in range(16):
         plan.append(graded(rng, values, quiet, geo.GROUPS))
     plan.append(uniform_supers(quiet))
+
+    # a jet whose only saturated tower is a HAD layer in the halo, dropped below the fallback
+    raw = uniform_supers(quiet)
+    low = geo.HALO // 2
+    column = 2 * low
+    traffic.put(raw, 2 * low - 1, column, 0, traffic.SATURATED)
+    traffic.put(raw, 2 * low, column, traffic.code(4032), traffic.code(4032))
+    plan.append(raw)
+    saturated = len(plan) - 1
     plan.append(uniform_supers(quiet - 1))
     run_case(case, len(plan), plan, fast={0: CROSSING_ZERO})
 
@@ -448,8 +457,13 @@ def pileup_none_quiet():
             raise ModelError(f"pileup_none_quiet: crossing {number} has {count} quiet "
                              "super-towers")
         check_word24(case.name, number, crossing, (pileup, count, flag))
+        if number == saturated:
+            words, found = expected.jets(values[regs.JET_SEED], pileup)
+            if not any(jet[3] for jet in found) or any(words):
+                raise ModelError("pileup_none_quiet: the saturated jet is not found or not "
+                                 "dropped")
     case.notes.append(f"no super-tower quiet at threshold {quiet}, MIN_COUNT 0, then every "
-                      "sum one below it")
+                      f"sum one below it, crossing {saturated} with a saturated jet dropped")
     return case
 
 
