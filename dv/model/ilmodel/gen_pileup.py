@@ -482,11 +482,13 @@ def pileup_bad_links():
     case.skew = gen.spread_skews(rng)
     crc_link = half + half // 2
     down_link = 2 * half + 1
+    mismatch_link = half + 2
     overlap = (half * 2 + half // 2, half // 2)
 
     # crossings 0 to 11 masked halo row pair, unmask committed at 12 (down from 13), a
     # crossing-zero at 20 aligns them, CRC errors on one link at 24 to 31 and on two links of
-    # one row pair at 32 to 35, one link silent from 40 to 49 and aligned at 50
+    # one row pair at 32 to 35, one link silent from 40 to 49 and aligned at 50, a crossing
+    # mismatch on one link at 53 to 56
     total = 60
     fast = {0: CROSSING_ZERO, 12: RESYNC, 20: CROSSING_ZERO, 50: CROSSING_ZERO}
     edits = {number: [] for number in range(total)}
@@ -519,6 +521,14 @@ def pileup_bad_links():
     for number in range(40, 50):
         edits[number].append(lambda slot: case.drop(slot, down_link))
         meant[number][down_link] = geo.STATUS_DOWN
+
+    def mismatch(slot):
+        frame = case.frame(slot, mismatch_link)
+        frame.bcid ^= 0x40
+
+    for number in range(53, 57):
+        edits[number].append(mismatch)
+        meant[number][mismatch_link] = geo.STATUS_BCID
 
     plan = []
     for number in range(total):
