@@ -12,7 +12,7 @@ CROSSING_ZERO = 1
 RESYNC = 2
 TRIES = 400
 
-# every check below is worked out here from the specification, apart from the model
+# estimate constants and payload word indices
 EXACT = 16
 ROUNDING = 1 << 15
 MEAN_SCALE = 9 << EXACT
