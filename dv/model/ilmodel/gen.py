@@ -19,6 +19,7 @@ from .gen_meet_waits import WAITS_TESTS
 from .gen_pileup import PILEUP_TESTS
 from .gen_power import power_tests
 from .gen_monitor import MONITOR_TESTS
+from .gen_pileup_physics import PILEUP_PHYSICS_TESTS
 from .gen_readout import READOUT_TESTS
 from .gen_restart import RESTART_TESTS
 from .gen_retune import RETUNE_TESTS
@@ -999,6 +1000,7 @@ TESTS.update(RESTART_TESTS)
 TESTS.update(ALIGN_TESTS)
 TESTS.update(RETUNE_TESTS)
 TESTS.update(HOT_TESTS)
+TESTS.update(PILEUP_PHYSICS_TESTS)
 TESTS.update(PILEUP_TESTS)
 
 
