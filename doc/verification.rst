@@ -1255,8 +1255,9 @@ written with ``--geometry reduced``.
    * - ``pileup_known``, ``pileup_min_count``, ``pileup_all_quiet``,
        ``pileup_none_quiet``, ``pileup_bad_links``
      - the full-build cases on the 9 super-towers of the reduced build, with
-       ``MIN_COUNT`` 6 in ``pileup_min_count`` and 4 in ``pileup_bad_links``
-       and the masked halo row pair on links 2, 5 and 8
+       ``MIN_COUNT`` 2 in ``pileup_known``, 6 in ``pileup_min_count``, 9 in
+       ``pileup_all_quiet`` and 4 in ``pileup_bad_links``, and the masked
+       halo row pair on links 2, 5 and 8
      - as in the full build
      - not run
 

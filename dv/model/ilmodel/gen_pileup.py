@@ -267,7 +267,8 @@ def run_case(case, total, plan, fast=None, edits=None, last=None):
 def pileup_known():
     case = Case("pileup_known", 301)
     rng = case.rng
-    quiet, min_count, fallback = 48, 20, 0x1234
+    quiet, fallback = 48, 0x1234
+    min_count = 2 if geo.CURRENT is geo.REDUCED else 20
     values = pileup_settings(rng, quiet, min_count, fallback, unit_factors=True)
     values[regs.JET_SEED] = 60
     case.start(values)
@@ -292,6 +293,8 @@ def pileup_known():
             hot += 1
         super_sum = 4 * tower
         quiet_count = geo.GROUPS - hot
+        if quiet_count < min_count:
+            raise ModelError(f"pileup_known: crossing {number} falls back")
         reciprocal = (9 * 65536 + quiet_count // 2) // quiet_count
         pileup = (quiet_count * super_sum * reciprocal + 32768) >> 16
         meant.append((pileup, quiet_count, 0))
@@ -462,6 +465,9 @@ def pileup_none_quiet():
             if not any(jet[3] for jet in found) or any(words):
                 raise ModelError("pileup_none_quiet: the saturated jet is not found or not "
                                  "dropped")
+            if crossing.words[0] >> 17 & 1:
+                raise ModelError(f"pileup_none_quiet: crossing {number} keeps the saturated "
+                                 "bit of the header status after its jet is dropped")
     case.notes.append(f"no super-tower quiet at threshold {quiet}, MIN_COUNT 0, then every "
                       f"sum one below it, crossing {saturated} with a saturated jet dropped")
     return case
