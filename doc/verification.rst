@@ -1259,7 +1259,7 @@ written with ``--geometry reduced``.
        ``pileup_all_quiet`` and 4 in ``pileup_bad_links``, and the masked
        halo row pair on links 2, 5 and 8
      - as in the full build
-     - not run
+     - failed, listed in ``dv/known_failures.txt``
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
