@@ -1070,7 +1070,8 @@ Top-level tests
        at a resync and their realignment at a crossing-zero, CRC errors on
        link 18 and on links 30 and 6 of one row pair, link 25 silent for 10
        crossings and aligned again at a crossing-zero, and crossing-number
-       mismatches on link 14, each in its own crossings
+       mismatches on link 14, each in its own crossings, over random
+       pile-up with showers and jets
      - every frame exact, every link status as the case means, and Nq of
        every crossing equal to 144 less the excluded and the busy
        super-towers as the generator counts them, with P

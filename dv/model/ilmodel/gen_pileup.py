@@ -539,7 +539,17 @@ def pileup_bad_links():
     plan = []
     for number in range(total):
         busy = int(rng.integers(0, geo.GROUPS // 3))
-        plan.append(graded(rng, values, quiet, busy, level=float(rng.uniform(0.3, 1.0))))
+        raw = graded(rng, values, quiet, busy, level=float(rng.uniform(0.3, 1.0)))
+
+        # showers and a jet now and then over the pile-up
+        for _ in range(int(rng.integers(0, 4))):
+            traffic.shower(rng, raw, int(rng.integers(0, geo.ROWS)), int(rng.integers(0, geo.COLS)),
+                           float(np.exp(rng.uniform(np.log(10), np.log(600)))), (0, 1))
+        if rng.random() < 0.3:
+            traffic.jet(rng, raw, int(rng.integers(0, geo.ROWS - 3)),
+                        int(rng.integers(0, geo.COLS - 3)), int(rng.integers(2, 5)),
+                        float(rng.uniform(20, 200)))
+        plan.append(raw)
     run_case(case, total, plan, fast=fast, edits=edits)
 
     # Nq as 144 minus the excluded super-towers minus the busy ones
