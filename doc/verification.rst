@@ -1083,7 +1083,9 @@ Top-level tests
        32 and jet windows poorer and richer than 9 times that
      - every frame exact, and the eight jet words worked out by the
        generator: ET W − P, the excluded flag in bit 26 where a row pair of
-       the window has a bad or masked link, and the jets with W ≤ P dropped
+       the window has a bad or masked link, and the jets with W ≤ P dropped,
+       with flagged, dropped and clear jets each found beside the masked
+       link, beside the CRC error and one row past them
      - failed, listed in ``dv/known_failures.txt``
 
 Every readout test reads ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``,

@@ -619,7 +619,9 @@ def pileup_jet_flag():
         plan.append(raw)
     run_case(case, total, plan, edits=edits, fast={0: CROSSING_ZERO})
 
-    kept = dropped = flagged = clean = 0
+    # every kind of jet must occur beside each bad link and one row past it
+    low, size = geo.HALO // 2, geo.CORE // 2
+    tally = {}
     for number, crossing in enumerate(case.model.crossings[:total]):
         check_status(case.name, number, crossing, meant[number])
         expected = Expected(plan[number], values, meant[number])
@@ -627,14 +629,29 @@ def pileup_jet_flag():
         check_word24(case.name, number, crossing, (pileup, count, flag))
         words, found = expected.jets(values[regs.JET_SEED], pileup)
         check_jets(case.name, number, crossing, words)
-        for _, _, window, _, excluded in sorted(found)[:8]:
-            kept += window > pileup
-            dropped += window <= pileup
-            flagged += excluded and window > pileup
-            clean += not excluded and window > pileup
-    if min(kept, dropped, flagged, clean) == 0:
-        raise ModelError(f"pileup_jet_flag: {kept} jets kept, {dropped} dropped, {flagged} "
-                         f"flagged and {clean} clear, each must occur")
-    case.notes.append(f"{kept} jets kept ({flagged} with the excluded flag, {clean} without), "
-                      f"{dropped} dropped at W <= P")
+        for _, position, window, _, excluded in sorted(found)[:8]:
+            row = position // size + low
+            if abs(row - masked_pair) <= 1:
+                place = "beside the masked link"
+            elif abs(row - crc_pair) <= 1 and crc_link in meant[number]:
+                place = "beside the CRC error"
+            elif row in clear:
+                place = "one row past a bad link"
+            else:
+                continue
+            result = ("kept, flagged" if excluded else "kept, clear") if window > pileup \
+                else "dropped"
+            tally[place, result] = tally.get((place, result), 0) + 1
+    needed = [("beside the masked link", "kept, flagged"),
+              ("beside the masked link", "dropped"),
+              ("beside the CRC error", "kept, flagged"), ("beside the CRC error", "dropped"),
+              ("one row past a bad link", "kept, clear")]
+    missing = [f"{result} {place}" for place, result in needed if (place, result)
+               not in tally]
+    if missing or any(result == "kept, clear" for place, result in tally
+                      if place != "one row past a bad link") or (
+            "one row past a bad link", "kept, flagged") in tally:
+        raise ModelError(f"pileup_jet_flag: jets {tally} miss {missing}")
+    case.notes.append("jets " + ", ".join(f"{result} {place}: {count}"
+                                         for (place, result), count in sorted(tally.items())))
     return case
