@@ -1084,8 +1084,8 @@ Top-level tests
      - every frame exact, and the eight jet words worked out by the
        generator: ET W − P, the excluded flag in bit 26 where a row pair of
        the window has a bad or masked link, and the jets with W ≤ P dropped,
-       with flagged, dropped and clear jets each found beside the masked
-       link, beside the CRC error and one row past them
+       with jets kept with the flag and jets dropped beside each bad link,
+       and jets kept without the flag one row past them
      - failed, listed in ``dv/known_failures.txt``
 
 Every readout test reads ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``,
