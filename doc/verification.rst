@@ -1058,7 +1058,7 @@ Top-level tests
      - passed, ``make test`` on commit 18fc336
    * - ``pileup_none_quiet``
      - every super-tower sum at or above ``QUIET_THRESHOLD`` 40 with
-       ``MIN_COUNT`` 0, among them every sum equal to the threshold, a jet
+       ``MIN_COUNT`` 0 and ``PILEUP_FALLBACK`` 0xFFFF, among them every sum equal to the threshold, a jet
        whose only saturated tower is a HAD layer in the halo and whose W is
        below the fallback, then every sum one below the threshold
      - every frame exact, Nq 0 with the fallback value and flag, the

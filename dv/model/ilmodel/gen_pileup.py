@@ -248,7 +248,7 @@ def graded(rng, values, quiet, busy_count, level=1.0):
     return raw
 
 
-def run_case(case, total, plan, fast=None, edits=None, last=None):
+def run_case(case, total, plan, fast=None, edits=None):
     fast = fast or {}
     edits = edits or {}
     for number in range(total):
@@ -256,7 +256,7 @@ def run_case(case, total, plan, fast=None, edits=None, last=None):
                          comment="crossing-zero" if fast.get(number, 0) & CROSSING_ZERO else "")
         for edit in edits.get(number, ()):
             edit(slot)
-    case.finish(last if last is not None else plan[-1])
+    case.finish(plan[-1])
     case.run()
     return case
 
@@ -361,8 +361,8 @@ def pileup_min_count():
     return case
 
 
-def quiet_limit_values(rng, quiet, min_count=0):
-    values = pileup_settings(rng, quiet, min_count, 0x7FFF, unit_factors=True)
+def quiet_limit_values(rng, quiet, min_count=0, fallback=0x7FFF):
+    values = pileup_settings(rng, quiet, min_count, fallback, unit_factors=True)
     values[regs.JET_SEED] = 60
     return values
 
@@ -430,8 +430,8 @@ def pileup_all_quiet():
 def pileup_none_quiet():
     case = Case("pileup_none_quiet", 304)
     rng = case.rng
-    quiet = 40
-    values = quiet_limit_values(rng, quiet)
+    quiet, fallback = 40, 0xFFFF
+    values = quiet_limit_values(rng, quiet, fallback=fallback)
     case.start(values)
     case.skew = helpers().spread_skews(rng)
 
@@ -454,7 +454,7 @@ def pileup_none_quiet():
 
     for number, crossing in enumerate(case.model.crossings[:len(plan)]):
         expected = Expected(plan[number], values)
-        pileup, count, flag = expected.estimate(quiet, 0, 0x7FFF)
+        pileup, count, flag = expected.estimate(quiet, 0, fallback)
         last = number == len(plan) - 1
         if (count, flag) != ((geo.GROUPS, 0) if last else (0, 1)):
             raise ModelError(f"pileup_none_quiet: crossing {number} has {count} quiet "
