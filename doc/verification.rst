@@ -1041,7 +1041,7 @@ Top-level tests
      - every frame exact, and P, Nq, the fallback flag and the eight jet
        words also worked out by the generator from the tower codes, the
        super-tower count and the estimate formula, apart from the model
-     - passed, ``make test`` on commit 18fc336
+     - passed, ``make test`` on commit 0780267
    * - ``pileup_min_count``
      - Nq one below, at and one above ``MIN_COUNT`` (96), twice each, then a
        ramp of 60 crossings in which the quiet sums rise and Nq falls from
@@ -1049,13 +1049,13 @@ Top-level tests
      - every frame exact, with the fallback value and flag below
        ``MIN_COUNT`` and the estimate at and above it, and Nq of every
        crossing as the generator counts it
-     - passed, ``make test`` on commit 18fc336
+     - passed, ``make test`` on commit 0780267
    * - ``pileup_all_quiet``
      - every super-tower quiet at ``QUIET_THRESHOLD`` 4095 and ``MIN_COUNT``
        144, all 144 sums at 4094 (the largest Σq, giving P 36,846), at 4093
        and at 0, and random sums below the threshold
      - every frame exact, P and Nq 144 as the generator works them out
-     - passed, ``make test`` on commit 18fc336
+     - passed, ``make test`` on commit 0780267
    * - ``pileup_none_quiet``
      - every super-tower sum at or above ``QUIET_THRESHOLD`` 40 with
        ``MIN_COUNT`` 0 and ``PILEUP_FALLBACK`` 0xFFFF, among them every sum equal to the threshold, a jet
@@ -1064,7 +1064,7 @@ Top-level tests
      - every frame exact, Nq 0 with the fallback value and flag, the
        saturated jet dropped and with it the saturated bit of the header
        status, then Nq 144 with the estimate
-     - passed, ``make test`` on commit 18fc336
+     - passed, ``make test`` on commit 0780267
    * - ``pileup_bad_links``
      - the three links of halo row pair 11 masked, their unmask committed
        at a resync and their realignment at a crossing-zero, CRC errors on
@@ -1075,7 +1075,7 @@ Top-level tests
      - every frame exact, every link status as the case means, and Nq of
        every crossing equal to 144 less the excluded and the busy
        super-towers as the generator counts them, with P
-     - passed, ``make test`` on commit 18fc336
+     - passed, ``make test`` on commit 0780267
    * - ``pileup_jet_flag``
      - link 15 masked and CRC errors on link 32 in every other crossing,
        jets centred beside each of them (super-tower rows 2 to 4 and 7 to 9)
@@ -1086,7 +1086,7 @@ Top-level tests
        the window has a bad or masked link, and the jets with W ≤ P dropped,
        with jets kept with the flag and jets dropped beside each bad link,
        and jets kept without the flag one row past them
-     - passed, ``make test`` on commit 18fc336
+     - passed, ``make test`` on commit 0780267
 
 Every readout test reads ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``,
 ``RO_WINDOW_ERROR_COUNT``, ``RO_WATERMARK`` and ``IRQ_STATUS`` at the end.
@@ -1262,8 +1262,9 @@ written with ``--geometry reduced``.
        ``pileup_all_quiet`` and 4 in ``pileup_bad_links``, and the masked
        halo row pair on links 2, 5 and 8
      - as in the full build
-     - failed, listed in ``dv/known_failures.txt``,
-       ``make test`` on commit 18fc336
+     - failed, listed in ``dv/known_failures.txt``: the bound assertion
+       ``pileup_tag_match`` of il_obj_sort stops each at t(0) + 52 of crossing
+       0, ``make test`` on commit 0780267
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
