@@ -3380,6 +3380,19 @@ Simulation limits
      - ``unit/out_fmt`` kills M03 only when the random value that Verilator
        gives an undefined read has its valid bit set, which is so at seed 1
        and not at every seed.
+   * - Pile-up checks in the generators
+     - The estimate, Nq, the jet words and the excluded flag that
+       ``gen_pileup.py`` works out are written from the specification in
+       Python, as the model is, so a reading that both share would not be
+       seen. The excluded flag is worked out from the row pairs of the
+       window and the model takes it from the excluded super-towers.
+   * - Pile-up directed tests
+     - ``pileup_jet_flag`` runs in the full build only, because the reduced
+       build has one jet position. No pile-up directed test injects a
+       pattern on a link that is bad or masked, so the rule that an injected
+       link is not excluded is not driven by them. Every pile-up setting of
+       these tests is committed before the crossing-zero and does not change
+       under traffic.
 
 Proof limits
 ~~~~~~~~~~~~
