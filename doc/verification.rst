@@ -1033,6 +1033,17 @@ Top-level tests
        the capture that follows the CRC error, ``SPY_CTRL``, ``SPY_STATUS``,
        ``IRQ_STATUS.SPY_DONE``, ``irq`` and the link counters
      - passed
+   * - ``physics_pileup``
+     - the 2,001 crossings of ``physics`` with a uniform background of EM
+       energy 1 on every tower, then 3 from crossing 1,000, CRC errors and
+       crossing mismatches on about 0.4% of the link frames, link 35 masked,
+       subtraction enabled (``QUIET_THRESHOLD`` 28, ``MIN_COUNT`` 100,
+       ``PILEUP_FALLBACK`` 160) and ``JET_SEED`` 20
+     - every frame exact with P, Nq and the fallback flag in word 24, jets
+       reduced by P, dropped and flagged, latency 54, output crossing number
+       equal to the input plus six
+     - passed in ``make test`` on the pile-up RTL of 47a075c, not in a
+       ``make ci`` run
    * - ``pileup_known``
      - 40 crossings of one uniform tower code on all 576 towers, 10 codes in
        turn, with up to 20 hot super-towers at least two apart in the core
@@ -1058,9 +1069,10 @@ Top-level tests
      - passed, ``make test`` on commit 0780267
    * - ``pileup_none_quiet``
      - every super-tower sum at or above ``QUIET_THRESHOLD`` 40 with
-       ``MIN_COUNT`` 0 and ``PILEUP_FALLBACK`` 0xFFFF, among them every sum equal to the threshold, a jet
-       whose only saturated tower is a HAD layer in the halo and whose W is
-       below the fallback, then every sum one below the threshold
+       ``MIN_COUNT`` 0 and ``PILEUP_FALLBACK`` 0xFFFF, among them every sum
+       equal to the threshold, a jet whose only saturated tower is a HAD
+       layer in the halo and whose W is below the fallback, then every sum
+       one below the threshold
      - every frame exact, Nq 0 with the fallback value and flag, the
        saturated jet dropped and with it the saturated bit of the header
        status, then Nq 144 with the estimate
@@ -1255,6 +1267,19 @@ written with ``--geometry reduced``.
      - the full-build case at reduced size, over input links 6, 7, 0 and 1
      - as in the full build
      - passed
+   * - ``pileup_small``
+     - 461 crossings over the nine super-towers: all quiet, a central jet,
+       sums on the quiet threshold, busy grids on the fallback, none quiet, a
+       CRC error or crossing mismatch on one link, a jet saturated by a halo
+       tower, random mixtures, a link down for five crossings every 50, link
+       4 injected on every tenth crossing (once while it is down), and
+       ``PILEUP_FALLBACK`` raised from 200 to 65535 by a commit at a resync
+     - every frame exact, with every Nq from 0 to 9, excluded super-towers,
+       flagged and dropped jets, saturated jets dropped on the fallback with
+       header status bit 1 clear, latency 54
+     - failed in ``make test`` on the pile-up RTL of 47a075c (the
+       ``pileup_tag_match`` assertion of il_obj_sort stops the run at the
+       first crossing), listed in ``dv/known_failures.txt``
    * - ``pileup_known``, ``pileup_min_count``, ``pileup_all_quiet``,
        ``pileup_none_quiet``, ``pileup_bad_links``
      - the full-build cases on the 9 super-towers of the reduced build, with
@@ -1452,6 +1477,15 @@ The model has its own checks, the ``check_*`` functions of the files in
        levels, disabled planes and self-check, halo assignment, jets, sum
        rounding, output words
      - 8
+   * - ``check_pileup.py``
+     - the estimate on a uniform background and around the quiet threshold,
+       Nq below, at and above the minimum count, a minimum of 0, all and none
+       quiet, an excluded halo row for every bad status, exclusion and the
+       excluded flag against the link rule of the specification for every
+       link, R(n) against exact fractions, the widths at their limits, the
+       drop at the tail, jet words beside a CRC error, the disabled case and
+       the reduced build
+     - 12
    * - ``check_readout.py``
      - record layout, window edges, windows before a restart, drops while
        held and after a release, accepts too close, library frames, throttle
