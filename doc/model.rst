@@ -85,6 +85,12 @@ records.
    * - ``gen_pileup_physics.py``
      - ``physics_pileup`` and ``pileup_small``, registered in the test table of
        ``gen.py``
+   * - ``gen_pileup.py``
+     - the directed pile-up tests (``pileup_known``, ``pileup_min_count``,
+       ``pileup_all_quiet``, ``pileup_none_quiet``, ``pileup_bad_links``,
+       ``pileup_jet_flag``) with a second computation of P, Nq, the fallback
+       flag and the jet words from the specification, registered in the test
+       table of ``gen.py``
    * - ``gen_power.py``
      - ``power_low`` and ``power_full`` of ``make power``, registered in the
        test table of ``gen.py``
