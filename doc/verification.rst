@@ -1044,6 +1044,61 @@ Top-level tests
        equal to the input plus six
      - passed in ``make test`` on the pile-up RTL of 47a075c, not in a
        ``make ci`` run
+   * - ``pileup_known``
+     - 40 crossings of one uniform tower code on all 576 towers, 10 codes in
+       turn, with up to 20 hot super-towers at least two apart in the core
+       or the whole grid, pile-up subtraction committed before the
+       crossing-zero
+     - every frame exact, and P, Nq, the fallback flag and the eight jet
+       words also worked out by the generator from the tower codes, the
+       super-tower count and the estimate formula, apart from the model
+     - passed, ``make test`` on commit 0780267
+   * - ``pileup_min_count``
+     - Nq one below, at and one above ``MIN_COUNT`` (96), twice each, then a
+       ramp of 60 crossings in which the quiet sums rise and Nq falls from
+       108 to 84 and back
+     - every frame exact, with the fallback value and flag below
+       ``MIN_COUNT`` and the estimate at and above it, and Nq of every
+       crossing as the generator counts it
+     - passed, ``make test`` on commit 0780267
+   * - ``pileup_all_quiet``
+     - every super-tower quiet at ``QUIET_THRESHOLD`` 4095 and ``MIN_COUNT``
+       144, all 144 sums at 4094 (the largest Σq, giving P 36,846), at 4093
+       and at 0, and random sums below the threshold
+     - every frame exact, P and Nq 144 as the generator works them out
+     - passed, ``make test`` on commit 0780267
+   * - ``pileup_none_quiet``
+     - every super-tower sum at or above ``QUIET_THRESHOLD`` 40 with
+       ``MIN_COUNT`` 0 and ``PILEUP_FALLBACK`` 0xFFFF, among them every sum
+       equal to the threshold, a jet whose only saturated tower is a HAD
+       layer in the halo and whose W is below the fallback, then every sum
+       one below the threshold
+     - every frame exact, Nq 0 with the fallback value and flag, the
+       saturated jet dropped and with it the saturated bit of the header
+       status, then Nq 144 with the estimate
+     - passed, ``make test`` on commit 0780267
+   * - ``pileup_bad_links``
+     - the three links of halo row pair 11 masked, their unmask committed
+       at a resync and their realignment at a crossing-zero, CRC errors on
+       link 18 and on links 30 and 6 of one row pair, link 25 silent for 10
+       crossings and aligned again at a crossing-zero, and crossing-number
+       mismatches on link 14, each in its own crossings, over random
+       pile-up with showers and jets
+     - every frame exact, every link status as the case means, and Nq of
+       every crossing equal to 144 less the excluded and the busy
+       super-towers as the generator counts them, with P
+     - passed, ``make test`` on commit 0780267
+   * - ``pileup_jet_flag``
+     - link 15 masked and CRC errors on link 32 in every other crossing,
+       jets centred beside each of them (super-tower rows 2 to 4 and 7 to 9)
+       and jets one row past their windows (rows 5 and 6), quiet sums near
+       32 and jet windows poorer and richer than 9 times that
+     - every frame exact, and the eight jet words worked out by the
+       generator: ET W − P, the excluded flag in bit 26 where a row pair of
+       the window has a bad or masked link, and the jets with W ≤ P dropped,
+       with jets kept with the flag and jets dropped beside each bad link,
+       and jets kept without the flag one row past them
+     - passed, ``make test`` on commit 0780267
 
 Every readout test reads ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``,
 ``RO_WINDOW_ERROR_COUNT``, ``RO_WATERMARK`` and ``IRQ_STATUS`` at the end.
@@ -1225,6 +1280,16 @@ written with ``--geometry reduced``.
      - failed in ``make test`` on the pile-up RTL of 47a075c (the
        ``pileup_tag_match`` assertion of il_obj_sort stops the run at the
        first crossing), listed in ``dv/known_failures.txt``
+   * - ``pileup_known``, ``pileup_min_count``, ``pileup_all_quiet``,
+       ``pileup_none_quiet``, ``pileup_bad_links``
+     - the full-build cases on the 9 super-towers of the reduced build, with
+       ``MIN_COUNT`` 2 in ``pileup_known``, 6 in ``pileup_min_count``, 9 in
+       ``pileup_all_quiet`` and 4 in ``pileup_bad_links``, and the masked
+       halo row pair on links 2, 5 and 8
+     - as in the full build
+     - failed, listed in ``dv/known_failures.txt``: the bound assertion
+       ``pileup_tag_match`` of il_obj_sort stops each at t(0) + 52 of crossing
+       0, ``make test`` on commit 0780267
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
@@ -3349,6 +3414,19 @@ Simulation limits
      - ``unit/out_fmt`` kills M03 only when the random value that Verilator
        gives an undefined read has its valid bit set, which is so at seed 1
        and not at every seed.
+   * - Pile-up checks in the generators
+     - The estimate, Nq, the jet words and the excluded flag that
+       ``gen_pileup.py`` works out are written from the specification in
+       Python, as the model is, so a reading that both share would not be
+       seen. The excluded flag is worked out from the row pairs of the
+       window and the model takes it from the excluded super-towers.
+   * - Pile-up directed tests
+     - ``pileup_jet_flag`` runs in the full build only, because the reduced
+       build has one jet position. No pile-up directed test injects a
+       pattern on a link that is bad or masked, so the rule that an injected
+       link is not excluded is not driven by them. Every pile-up setting of
+       these tests is committed before the crossing-zero and does not change
+       under traffic.
 
 Proof limits
 ~~~~~~~~~~~~
