@@ -16,6 +16,7 @@ from .gen_cycle import CYCLE_TESTS
 from .gen_hot import HOT_TESTS
 from .gen_meet_ctl import META_TESTS
 from .gen_meet_waits import WAITS_TESTS
+from .gen_pileup_retune import PILEUP_TESTS
 from .gen_power import power_tests
 from .gen_monitor import MONITOR_TESTS
 from .gen_readout import READOUT_TESTS
@@ -998,6 +999,7 @@ TESTS.update(RESTART_TESTS)
 TESTS.update(ALIGN_TESTS)
 TESTS.update(RETUNE_TESTS)
 TESTS.update(HOT_TESTS)
+TESTS.update(PILEUP_TESTS)
 
 
 def main(argv=None):
