@@ -1033,6 +1033,50 @@ Top-level tests
        the capture that follows the CRC error, ``SPY_CTRL``, ``SPY_STATUS``,
        ``IRQ_STATUS.SPY_DONE``, ``irq`` and the link counters
      - passed
+   * - ``pileup_drop_all``
+     - pile-up subtraction with the estimate from a quiet outer ring and with
+       the fallback (a flat field at the quiet threshold): crossings where
+       every jet has W ≤ P, crossings with 9 to 13 jets of which 1 to 7 are
+       reported, and crossings with one jet at W = P + 1 beside one at W = P
+     - every frame exact, and the number of jets found and reported in every
+       crossing as the case means
+     - RESULT_DROP
+   * - ``pileup_plateau``
+     - ties of 2 to 11 jets at equal W above P, at P and at P + 1, equal W
+       from a peak alone and from a peak with a partner, saturated towers at
+       the centre of a jet window and beside it
+     - every frame exact, ties reported in position order, no jet at W = P,
+       ET 1 at W = P + 1, the saturation flag on every saturated jet
+     - RESULT_PLATEAU
+   * - ``pileup_limits``
+     - ``QUIET_THRESHOLD`` 4,095 with every quiet S at 4,094, the count of
+       quiet super-towers that gives the highest P (119, P 36,850), no quiet
+       super-tower, ``MIN_COUNT`` 0 with one quiet super-tower and with none,
+       ``MIN_COUNT`` 255, ``FALLBACK`` 65,535 with windows at 65,535 and
+       65,536, ``FALLBACK`` 0, and Nq one below, at and one above a
+       ``MIN_COUNT`` of 96
+     - every frame exact, P 36,846 from Nq 144 and a quiet sum of
+       144 × 4,094, the fallback flag where Nq is below the minimum
+     - RESULT_LIMITS
+   * - ``pileup_retune``
+     - 12 commits of ``PILEUP_CTRL`` and ``PILEUP_FALLBACK`` under traffic
+       that enable, disable and retune the quiet threshold, the minimum and
+       the fallback, 5 of them deferred with a second resync while deferred,
+       a refused shadow write with every commit, CRC errors on single links
+     - every frame exact, with every crossing within six of a commit chosen
+       so that its frame differs under the settings across the commit, the
+       model frame of each such crossing equal to the one under its own
+       settings and not the other, and the estimate of every enabled crossing
+       different from that of the crossing before
+     - RESULT_RETUNE
+   * - ``pileup_disabled``
+     - 281 crossings of the ``physics`` traffic with random CRC errors and
+       crossing mismatches, a link that drops and aligns again, masked links,
+       ``ENABLE`` clear with nonzero quiet threshold, minimum and fallback,
+       and two commits that change them
+     - every frame exact, and every expected frame equal to the one the model
+       gives for the same stimulus with the pile-up registers left at reset
+     - RESULT_DISABLED
 
 Every readout test reads ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``,
 ``RO_WINDOW_ERROR_COUNT``, ``RO_WATERMARK`` and ``IRQ_STATUS`` at the end.
@@ -1201,6 +1245,11 @@ written with ``--geometry reduced``.
      - the full-build case at reduced size, over input links 6, 7, 0 and 1
      - as in the full build
      - passed
+   * - ``pileup_limits``, ``pileup_retune``, ``pileup_disabled``
+     - the full-build cases at reduced size, 9 super-towers, a ``MIN_COUNT``
+       of 6 in ``pileup_limits``, where the highest P is 36,846 from Nq 9
+     - as in the full build
+     - RESULT_REDUCED
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~

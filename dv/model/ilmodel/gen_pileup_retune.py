@@ -234,12 +234,12 @@ class Schedule:
     def book(self, block, kind, phase, address, value, err):
         self.accesses.setdefault(block, []).append((kind, phase, address, value, err))
 
-    def retune(self, rng, values, deferred, gap=8):
+    def retune(self, rng, values, deferred, gap=8, first=4):
         """Shadow writes, a commit request and a refused write, then the resync. A deferred
         retune is written right after the previous commit, so that its resync is too soon."""
         pending = list(values.items())
         deferred = deferred and self.commit is not None
-        start = self.commit + 1 if deferred else (self.commit + gap if self.commit else 4)
+        start = self.commit + 1 if deferred else (self.commit + gap if self.commit else first)
         block = start
         while pending:
             for phase in (1, 3, 5, 7):
@@ -342,7 +342,7 @@ def pileup_drop_all():
     filler = Filler(settings)
     plateau = {**start, **pileup(True, 100, 20, 4000)}
     schedule = Schedule()
-    schedule.retune(rng, {regs.PILEUP_FALLBACK: 4000}, False)
+    schedule.retune(rng, {regs.PILEUP_FALLBACK: 4000}, False, first=30)
     first_plateau = schedule.first_of[-1]
 
     def ring_all_dropped():
@@ -572,11 +572,14 @@ def pileup_limits():
         sums.flat[int(rng.integers(0, supers))] = int(rng.integers(0, 4095))
         return sums, "Nq 1"
 
+    edges = []
+
     def fallback_edges():
         # windows at 65535 and 65536 on a busy field with nothing quiet
         sums = grid(5000)
-        for index, (i, j) in enumerate(spaced_cells(rng, 2, gap=4)):
-            sums[i, j] = 65535 + (index + number) % 2 - 8 * 5000
+        for i, j in spaced_cells(rng, 2, gap=4):
+            sums[i, j] = 65535 + len(edges) % 2 - 8 * 5000
+            edges.append((i, j))
         return sums, "W at the fallback"
 
     def step(menu):
@@ -624,6 +627,10 @@ def pileup_limits():
                              "MIN_COUNT 255")
     edges = [jet for number, frame in enumerate(frames) if menu_of[number] == 1
              for jet in frame.ranked if jet[1] in (65535, 65536)]
+    if not all(window > 65535 and et == window - 65535 for number, frame in enumerate(frames)
+               if menu_of[number] == 1 and frame.fallback
+               for (_, window, _), (_, et, _, _) in zip(frame.ranked, frame.reported)):
+        raise ModelError("pileup_limits: a jet reported under FALLBACK 65535 is not W - 65535")
     if {window for _, window, _ in edges} != {65535, 65536}:
         raise ModelError("pileup_limits: no window at 65535 and 65536 under FALLBACK 65535")
     case.notes.append(f"{len(full)} crossings with P {9 * LIMIT} from Nq {supers}, highest P "
