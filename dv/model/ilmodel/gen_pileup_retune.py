@@ -79,10 +79,6 @@ def centre(position):
     return low + position // size, low + position % size
 
 
-def window_sum(sums, i, j):
-    return int(sums[i - 1:i + 2, j - 1:j + 2].sum())
-
-
 def disabled(settings):
     shadow = dict(settings.shadow)
     shadow[regs.PILEUP_CTRL] &= ~ENABLE
@@ -90,7 +86,8 @@ def disabled(settings):
 
 
 class Frame:
-    """The payload of a crossing, built here from the release jets and the estimate."""
+    """The frame of a crossing, built from the jets of the release and an estimate computed
+    here apart from the model."""
 
     def __init__(self, raw, status, settings):
         release = physics.process(raw, status, disabled(settings))
@@ -125,7 +122,7 @@ class Frame:
 
 
 def check_frames(case):
-    """Every frame of the model against the one built here, and the frames by number."""
+    """Every model frame against the one built here, which are returned in crossing order."""
     frames = []
     for crossing in case.model.crossings:
         frame = Frame(crossing.raw, crossing.status, crossing.settings)
@@ -291,7 +288,7 @@ def check_menus(case, settings, menu_of):
                              f"{menu_of[number]}")
 
 
-def finish(case, gen, raw):
+def finish(case, raw):
     stop(case, raw)
     read_all(case, [regs.COMMIT_COUNT, regs.DEFER_COUNT, regs.REFUSED_COUNT, regs.STATUS])
     case.stim.end(24)
@@ -413,7 +410,7 @@ def pileup_drop_all():
         sums, intent = maker()
         intents.append((maker.__name__, intent))
         schedule.emit(case, number, raw_of(filler, sums), comment=maker.__name__)
-    frames = finish(case, gen, raw_of(filler, grid()))
+    frames = finish(case, raw_of(filler, grid()))
     check_menus(case, [settings, committed(plateau)], schedule.menu_of(total))
 
     # each crossing reports what it was built for
@@ -491,7 +488,7 @@ def pileup_plateau():
         sums, saturated = makers[kind]()
         intents.append(names[kind])
         schedule.emit(case, number, raw_of(filler, sums, saturated), comment=names[kind])
-    frames = finish(case, gen, raw_of(filler, grid()))
+    frames = finish(case, raw_of(filler, grid()))
 
     ties = saturated_jets = 0
     for number, (name, frame) in enumerate(zip(intents, frames)):
@@ -602,7 +599,7 @@ def pileup_limits():
         sums, intent = makers[number % len(makers)]()
         intents.append(intent)
         schedule.emit(case, number, raw_of(filler, sums), comment=intent)
-    frames = finish(case, gen, raw_of(filler, grid()))
+    frames = finish(case, raw_of(filler, grid()))
     check_menus(case, [committed({**start, **menu}) for menu in menus], menu_of)
     frames = frames[:total]
 
@@ -735,7 +732,7 @@ def pileup_retune():
         slot = schedule.emit(case, number, raw)
         if faulty is not None:
             case.frame(slot, faulty).crcxor = int(rng.integers(1, 0x10000))
-    frames = finish(case, gen, raw_of(filler, grid()))
+    frames = finish(case, raw_of(filler, grid()))
     check_menus(case, settings, menu_of)
 
     # the frame near a commit is that of its own menu and not that of the other
