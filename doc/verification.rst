@@ -1059,15 +1059,17 @@ Top-level tests
        144 × 4,094, the fallback flag where Nq is below the minimum
      - RESULT_LIMITS
    * - ``pileup_retune``
-     - 12 commits of ``PILEUP_CTRL`` and ``PILEUP_FALLBACK`` under traffic
+     - 13 commits of ``PILEUP_CTRL`` and ``PILEUP_FALLBACK`` under traffic
        that enable, disable and retune the quiet threshold, the minimum and
-       the fallback, 5 of them deferred with a second resync while deferred,
-       a refused shadow write with every commit, CRC errors on single links
+       the fallback, one of them made while subtraction is disabled, 5 of
+       them deferred with a second resync while deferred, a refused shadow
+       write with every commit, CRC errors on single links
      - every frame exact, with every crossing within six of a commit chosen
        so that its frame differs under the settings across the commit, the
        model frame of each such crossing equal to the one under its own
-       settings and not the other, and the estimate of every enabled crossing
-       different from that of the crossing before
+       settings and not the other (equal to both around the commit made while
+       disabled), and the estimate of every enabled crossing different from
+       that of the crossing before
      - RESULT_RETUNE
    * - ``pileup_disabled``
      - 281 crossings of the ``physics`` traffic with random CRC errors and

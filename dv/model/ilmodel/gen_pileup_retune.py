@@ -645,6 +645,8 @@ RETUNES = (("enable", False, {"enable": True}),
            ("minimum", True, {"minimum": 0.75}),
            ("fallback", False, {"fallback": 900}),
            ("disable", True, {"enable": False}),
+           ("quiet threshold and fallback while disabled", False, {"quiet": 55,
+                                                                   "fallback": 1200}),
            ("enable with new settings", False, {"enable": True, "quiet": 40, "minimum": 0.2,
                                                 "fallback": 150}),
            ("quiet threshold and minimum", True, {"quiet": 75, "minimum": 0.5}),
@@ -708,19 +710,23 @@ def pileup_retune():
     # every crossing near a commit tells its menu from the one across it, and its estimate
     # differs from that of the crossing before it where both are enabled
     sensitive = {}
+    unchanged = {}
     previous = None
     for number in range(total):
         own = menu_of[number]
         distance, index = min((number - first if number >= first else first - 1 - number, index)
                               for index, first in enumerate(first_of[1:], 1))
         other = index - 1 if own == index else index
+        both_off = not (settings[own].pileup_enable or settings[other].pileup_enable)
         for _ in range(TRIES):
             raw, status, faulty = retune_traffic(rng, filler)
             frame = Frame(raw, status, settings[own])
             estimate_now = (frame.pileup, frame.count, frame.fallback)
             new_p = previous is None or not settings[own].pileup_enable or (
                 estimate_now != previous)
-            if distance >= SPAN and new_p:
+            if distance < SPAN and both_off:
+                unchanged[number] = other
+            if (distance >= SPAN or both_off) and new_p:
                 break
             if new_p and frame.payload != Frame(raw, status, settings[other]).payload:
                 sensitive[number] = other
@@ -744,8 +750,14 @@ def pileup_retune():
         if payload != own or payload == across:
             raise ModelError(f"pileup_retune: crossing {number} does not tell menu "
                              f"{menu_of[number]} from menu {other}")
+    for number, other in unchanged.items():
+        crossing = case.model.crossings[number]
+        across = physics.process(crossing.raw, crossing.status, settings[other]).payload
+        if crossing.physics.payload != across:
+            raise ModelError(f"pileup_retune: crossing {number} differs between menus "
+                             f"{menu_of[number]} and {other}, both disabled")
     case.notes.append(f"{len(sensitive)} crossings near a commit differ under the menu across "
-                      "it")
+                      f"it, {len(unchanged)} near a commit made while disabled do not")
     case.notes.append(summary(frames))
     return case
 
