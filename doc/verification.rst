@@ -1063,7 +1063,8 @@ Top-level tests
        that enable, disable and retune the quiet threshold, the minimum and
        the fallback, one of them made while subtraction is disabled, 5 of
        them deferred with a second resync while deferred, a refused shadow
-       write with every commit, CRC errors on single links
+       write with every commit, CRC errors on single links, then a restart
+       with subtraction enabled and 12 crossings after the next crossing-zero
      - every frame exact, with every crossing within six of a commit chosen
        so that its frame differs under the settings across the commit, the
        model frame of each such crossing equal to the one under its own

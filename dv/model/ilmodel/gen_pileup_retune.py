@@ -738,6 +738,26 @@ def pileup_retune():
         slot = schedule.emit(case, number, raw)
         if faulty is not None:
             case.frame(slot, faulty).crcxor = int(rng.integers(1, 0x10000))
+
+    # a restart with subtraction enabled, so that no estimate may reach the crossings of the
+    # next crossing-zero
+    slot = case.slot(retune_traffic(rng, filler)[0], comment="restart")
+    case.apb_write(slot, 2, regs.CTRL, regs.CTRL_RESTART, err=0)
+    for _ in range(6):
+        case.idle_slot(comment="drain")
+    case.idle_slot(comment="waiting")
+    for index in range(12):
+        for _ in range(TRIES):
+            raw, status, faulty = retune_traffic(rng, filler)
+            frame = Frame(raw, status, settings[-1])
+            estimate_now = (frame.pileup, frame.count, frame.fallback)
+            if estimate_now != previous and (index or faulty is None):
+                break
+        previous = estimate_now
+        slot = case.slot(raw, fc=CROSSING_ZERO if index == 0 else 0,
+                         comment="crossing-zero after the restart" if index == 0 else "")
+        if faulty is not None:
+            case.frame(slot, faulty).crcxor = int(rng.integers(1, 0x10000))
     frames = finish(case, raw_of(filler, grid()))
     check_menus(case, settings, menu_of)
 
