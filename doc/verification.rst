@@ -1040,14 +1040,14 @@ Top-level tests
        reported, and crossings with one jet at W = P + 1 beside one at W = P
      - every frame exact, and the number of jets found and reported in every
        crossing as the case means
-     - RESULT_DROP
+     - passed
    * - ``pileup_plateau``
      - ties of 2 to 11 jets at equal W above P, at P and at P + 1, equal W
        from a peak alone and from a peak with a partner, saturated towers at
        the centre of a jet window and beside it
      - every frame exact, ties reported in position order, no jet at W = P,
        ET 1 at W = P + 1, the saturation flag on every saturated jet
-     - RESULT_PLATEAU
+     - passed
    * - ``pileup_limits``
      - ``QUIET_THRESHOLD`` 4,095 with every quiet S at 4,094, the count of
        quiet super-towers that gives the highest P (119, P 36,850), no quiet
@@ -1057,7 +1057,7 @@ Top-level tests
        ``MIN_COUNT`` of 96
      - every frame exact, P 36,846 from Nq 144 and a quiet sum of
        144 × 4,094, the fallback flag where Nq is below the minimum
-     - RESULT_LIMITS
+     - passed
    * - ``pileup_retune``
      - 13 commits of ``PILEUP_CTRL`` and ``PILEUP_FALLBACK`` under traffic
        that enable, disable and retune the quiet threshold, the minimum and
@@ -1071,7 +1071,7 @@ Top-level tests
        settings and not the other (equal to both around the commit made while
        disabled), and the estimate of every enabled crossing different from
        that of the crossing before
-     - RESULT_RETUNE
+     - passed
    * - ``pileup_disabled``
      - 281 crossings of the ``physics`` traffic with random CRC errors and
        crossing mismatches, a link that drops and aligns again, masked links,
@@ -1079,7 +1079,12 @@ Top-level tests
        and two commits that change them
      - every frame exact, and every expected frame equal to the one the model
        gives for the same stimulus with the pile-up registers left at reset
-     - RESULT_DISABLED
+     - passed
+
+The results of the five ``pileup_`` tests, here and in the reduced build,
+are those of ``make test`` with ``JOBS=2`` and seed 1 on commit 9abf172, not of
+the CI run. Their generator builds every frame a second time from its own
+estimate, apart from the model, and stops when the two differ.
 
 Every readout test reads ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``,
 ``RO_WINDOW_ERROR_COUNT``, ``RO_WATERMARK`` and ``IRQ_STATUS`` at the end.
@@ -1248,11 +1253,17 @@ written with ``--geometry reduced``.
      - the full-build case at reduced size, over input links 6, 7, 0 and 1
      - as in the full build
      - passed
-   * - ``pileup_limits``, ``pileup_retune``, ``pileup_disabled``
+   * - ``pileup_disabled``
+     - the full-build case at reduced size
+     - as in the full build
+     - passed
+   * - ``pileup_limits``, ``pileup_retune``
      - the full-build cases at reduced size, 9 super-towers, a ``MIN_COUNT``
        of 6 in ``pileup_limits``, where the highest P is 36,846 from Nq 9
      - as in the full build
-     - RESULT_REDUCED
+     - failed, listed in ``dv/known_failures.txt``: with subtraction enabled
+       word 24 is 0, the jets keep their W and the bound assertion
+       ``pileup_tag_match`` fails
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
