@@ -1037,9 +1037,11 @@ Top-level tests
      - pile-up subtraction with the estimate from a quiet outer ring and with
        the fallback (a flat field at the quiet threshold): crossings where
        every jet has W ≤ P, crossings with 9 to 13 jets of which 1 to 7 are
-       reported, and crossings with one jet at W = P + 1 beside one at W = P
-     - every frame exact, and the number of jets found and reported in every
-       crossing as the case means
+       reported, and crossings with one jet at W = P + 1 beside one at W = P,
+       a CRC error on one core link in every fourth crossing of the ring
+     - every frame exact, the number of jets found and reported in every
+       crossing as the case means, and the excluded flag on some reported
+       jet
      - passed
    * - ``pileup_plateau``
      - ties of 2 to 11 jets at equal W above P, at P and at P + 1, equal W
@@ -1064,7 +1066,9 @@ Top-level tests
        the fallback, one of them made while subtraction is disabled, 5 of
        them deferred with a second resync while deferred, a refused shadow
        write with every commit, CRC errors on single links, then a restart
-       with subtraction enabled and 12 crossings after the next crossing-zero
+       with subtraction enabled and 12 crossings after the next crossing-zero,
+       and a reset in mid-traffic after which the settings return through a
+       commit
      - every frame exact, with every crossing within six of a commit chosen
        so that its frame differs under the settings across the commit, the
        model frame of each such crossing equal to the one under its own

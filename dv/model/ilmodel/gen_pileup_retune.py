@@ -320,11 +320,22 @@ def place(sums, cells, values):
         sums[i, j] = value
 
 
-def fixed_pileup(sums, cells, settings):
+def fixed_pileup(sums, cells, settings, excluded=None):
     # peaks at the quiet threshold or above are not quiet, so P does not depend on them
     trial = sums.copy()
     place(trial, cells, [settings.pileup_quiet] * len(cells))
-    return estimate(trial, np.zeros(trial.shape, dtype=bool), settings)[0]
+    if excluded is None:
+        excluded = np.zeros(trial.shape, dtype=bool)
+    return estimate(trial, excluded, settings)[0]
+
+
+def faulty_link(rng):
+    """A link of a core row pair with a CRC error, and the super-towers it excludes."""
+    rows = supers_shape()[0]
+    link = rows * int(rng.integers(0, 3)) + int(rng.choice(list(jet_rows())))
+    status = np.zeros(geo.LINKS, dtype=np.int64)
+    status[link] = geo.STATUS_CRC
+    return link, excluded_supers(status)
 
 
 @test
@@ -342,35 +353,48 @@ def pileup_drop_all():
     schedule.retune(rng, {regs.PILEUP_FALLBACK: 4000}, False, first=30)
     first_plateau = schedule.first_of[-1]
 
-    def ring_all_dropped():
+    # every fourth ring crossing has a CRC error on one core link, whose super-towers are
+    # excluded and hold no peak, so jets beside them carry the excluded flag
+    lost = {}
+
+    def ring_cells(count, excluded):
+        cells = [cell for cell in spaced_cells(rng, 16) if not excluded[cell]]
+        return cells[:count]
+
+    def lost_for(number):
+        link, excluded = faulty_link(rng) if number % 4 == 3 else (None, None)
+        if link is not None:
+            lost[number] = link
+        return excluded if excluded is not None else np.zeros(supers_shape(), dtype=bool)
+
+    def ring_all_dropped(excluded):
         sums = ring_layout(rng)
-        quiet = spaced_cells(rng, int(rng.integers(1, 4)))
+        quiet = ring_cells(int(rng.integers(1, 4)), excluded)
         place(sums, quiet, [int(rng.integers(JET_SEED, 100)) for _ in quiet])
-        cells = [cell for cell in spaced_cells(rng, 12) if cell not in quiet][:3]
+        cells = [cell for cell in ring_cells(12, excluded) if cell not in quiet][:3]
         cells = [cell for cell in cells if all(max(abs(cell[0] - a), abs(cell[1] - b)) >= 2
                                                 for a, b in quiet)]
-        pileup = fixed_pileup(sums, cells, settings)
+        pileup = fixed_pileup(sums, cells, settings, excluded)
         place(sums, cells, [int(rng.integers(100, pileup + 1)) for _ in cells])
         return sums, (0, 1)
 
-    def ring_many():
+    def ring_many(excluded):
         sums = ring_layout(rng)
-        count = int(rng.integers(9, 13))
-        cells = spaced_cells(rng, count)
+        cells = ring_cells(int(rng.integers(9, 13)), excluded)
         if len(cells) < 9:
             raise ModelError(f"room for {len(cells)} jets")
         count = len(cells)
-        pileup = fixed_pileup(sums, cells, settings)
+        pileup = fixed_pileup(sums, cells, settings, excluded)
         kept = int(rng.integers(1, 8))
         values = [pileup + 1 + int(rng.integers(0, 300)) for _ in range(kept)]
         values += [int(rng.integers(100, pileup + 1)) for _ in range(count - kept - 1)]
         place(sums, cells, values + [pileup])
         return sums, (kept, count)
 
-    def ring_one():
+    def ring_one(excluded):
         sums = ring_layout(rng)
-        cells = spaced_cells(rng, 3)
-        pileup = fixed_pileup(sums, cells, settings)
+        cells = ring_cells(3, excluded)
+        pileup = fixed_pileup(sums, cells, settings, excluded)
         place(sums, cells, (pileup + 1, pileup, pileup - 1))
         return sums, (1, 3)
 
@@ -385,18 +409,18 @@ def pileup_drop_all():
         place(sums, cells, values)
         return sums
 
-    def plateau_all_dropped():
+    def plateau_all_dropped(_):
         count = int(rng.integers(3, 12))
         return plateau_layout([int(rng.integers(101, 3201)) for _ in range(count)]), (0, 1)
 
-    def plateau_many():
+    def plateau_many(_):
         count = int(rng.integers(9, 14))
         kept = int(rng.integers(1, 8))
         values = [int(rng.integers(3201, 6000)) for _ in range(kept)]
         values += [int(rng.integers(101, 3201)) for _ in range(count - kept)]
         return plateau_layout(values), (kept, count)
 
-    def plateau_one():
+    def plateau_one(_):
         count = int(rng.integers(9, 12))
         values = [3201, 3200] + [int(rng.integers(101, 3200)) for _ in range(count - 2)]
         return plateau_layout(values), (1, count)
@@ -406,10 +430,13 @@ def pileup_drop_all():
     total = first_plateau + 36
     intents = []
     for number in range(total):
-        maker = kinds[int(number >= first_plateau)][number % 3]
-        sums, intent = maker()
+        ring = number < first_plateau
+        maker = kinds[int(not ring)][number % 3]
+        sums, intent = maker(lost_for(number) if ring else None)
         intents.append((maker.__name__, intent))
-        schedule.emit(case, number, raw_of(filler, sums), comment=maker.__name__)
+        slot = schedule.emit(case, number, raw_of(filler, sums), comment=maker.__name__)
+        if number in lost:
+            case.frame(slot, lost[number]).crcxor = int(rng.integers(1, 0x10000))
     frames = finish(case, raw_of(filler, grid()))
     check_menus(case, [settings, committed(plateau)], schedule.menu_of(total))
 
@@ -421,6 +448,9 @@ def pileup_drop_all():
             raise ModelError(f"pileup_drop_all: crossing {number} ({name}) finds {found} jets "
                              f"and reports {reported}, meant {kept} of {among}")
         shown["none" if kept == 0 else "one" if kept == 1 else "fewer"] += 1
+    flagged = sum(flag for frame in frames for *_, flag in frame.reported)
+    if not flagged:
+        raise ModelError("pileup_drop_all: no reported jet carries the excluded flag")
     case.notes.append(f"{shown['none']} crossings drop every jet, {shown['one']} report one, "
                       f"{shown['fewer']} report fewer than they find")
     case.notes.append(summary(frames))
@@ -758,6 +788,25 @@ def pileup_retune():
                          comment="crossing-zero after the restart" if index == 0 else "")
         if faulty is not None:
             case.frame(slot, faulty).crcxor = int(rng.integers(1, 0x10000))
+
+    # a reset in mid-traffic with subtraction enabled, so the chip comes back disabled and the
+    # settings return through a commit; frames at a skew above 0 would run into the reset
+    prompt = [link for link in range(geo.LINKS) if case.skew[link] == 0]
+    case.slot(retune_traffic(rng, filler)[0], links=prompt, comment="last block before reset")
+    case.stim.reset(5)
+    restore = {**base_settings(), **pileup_registers(state)}
+    pending = list(restore.items())
+    for index in range(24):
+        fc = CROSSING_ZERO if index == 0 else RESYNC if index == 4 else 0
+        slot = case.slot(retune_traffic(rng, filler)[0], fc=fc,
+                         comment="crossing-zero after the reset" if index == 0 else
+                         "resync after the reset" if fc else "")
+        if index == 1:
+            for phase in (1, 3, 5):
+                address, value = pending.pop(0)
+                case.apb_write(slot, phase, address, value, err=0)
+        elif index == 2:
+            case.apb_write(slot, 1, regs.CTRL, regs.CTRL_COMMIT_REQUEST, err=0)
     frames = finish(case, raw_of(filler, grid()))
     check_menus(case, settings, menu_of)
 
@@ -776,6 +825,12 @@ def pileup_retune():
         if crossing.physics.payload != across:
             raise ModelError(f"pileup_retune: crossing {number} differs between menus "
                              f"{menu_of[number]} and {other}, both disabled")
+    after_reset = [frame for crossing, frame in zip(case.model.crossings, frames)
+                   if crossing.segment == case.model.crossings[-1].segment]
+    if not (any(frame.count == 0 and not frame.fallback for frame in after_reset)
+            and any(frame.count or frame.fallback for frame in after_reset)):
+        raise ModelError("pileup_retune: the crossings after the reset are not disabled first "
+                         "and enabled later")
     case.notes.append(f"{len(sensitive)} crossings near a commit differ under the menu across "
                       f"it, {len(unchanged)} near a commit made while disabled do not")
     case.notes.append(summary(frames))
