@@ -1045,8 +1045,8 @@ Top-level tests
      - passed
    * - ``pileup_plateau``
      - ties of 2 to 11 jets at equal W above P, at P and at P + 1, equal W
-       from a peak alone and from a peak with a partner, saturated towers at
-       the centre of a jet window and beside it
+       from a peak alone and from a peak with a partner, towers with a
+       saturated HAD layer at the centre of a jet window and beside it
      - every frame exact, ties reported in position order, no jet at W = P,
        ET 1 at W = P + 1, the saturation flag on every saturated jet
      - passed
@@ -1055,10 +1055,12 @@ Top-level tests
        quiet super-towers that gives the highest P (119, P 36,850), no quiet
        super-tower, ``MIN_COUNT`` 0 with one quiet super-tower and with none,
        ``MIN_COUNT`` 255, ``FALLBACK`` 65,535 with windows at 65,535 and
-       65,536, ``FALLBACK`` 0, and Nq one below, at and one above a
-       ``MIN_COUNT`` of 96
+       65,536, ``FALLBACK`` 0, a core-edge jet dropped by the fallback with
+       the only saturated tower in its halo, and Nq one below, at and one
+       above a ``MIN_COUNT`` of 96
      - every frame exact, P 36,846 from Nq 144 and a quiet sum of
-       144 × 4,094, the fallback flag where Nq is below the minimum
+       144 × 4,094, the fallback flag where Nq is below the minimum, header
+       status bit 1 clear where the only saturated jet is dropped
      - passed
    * - ``pileup_retune``
      - 13 commits of ``PILEUP_CTRL`` and ``PILEUP_FALLBACK`` under traffic

@@ -151,7 +151,7 @@ class Filler:
                                                                   kind="stable"), total.shape)):
             self.code.setdefault(int(total[em_code, had_code]), (int(em_code), int(had_code)))
         self.values = np.array(sorted(self.code))
-        self.saturated_et = int(em[0][0xFF])
+        self.saturated_et = int(had[0][0xFF])
         gaps = np.flatnonzero(np.diff(self.values) > 1)
         self.dense = int(self.values[gaps[0]]) if gaps.size else int(self.values[-1])
 
@@ -181,8 +181,9 @@ class Filler:
             value = int(sums[i, j])
             towers = [(2 * i + row, 2 * j + column) for row in (0, 1) for column in (0, 1)]
             if (i, j) in saturated:
+                # a saturated HAD layer, so that no e/γ object takes the flag
                 row, column = towers.pop(0)
-                raw[row, column] = 0xFF
+                raw[row, column] = 0xFF00
                 value -= self.saturated_et
             if value < 0:
                 raise ModelError(f"super-tower ({i}, {j}) cannot hold a saturated tower")
@@ -609,6 +610,16 @@ def pileup_limits():
             edges.append((i, j))
         return sums, "W at the fallback"
 
+    def dropped_saturated():
+        # a jet on the core edge whose window takes a saturated halo tower, dropped by the
+        # fallback, so that nothing in the payload is saturated
+        sums = grid(0)
+        i, j = centre(0)
+        sums[i, j] = 27000
+        sums[i - 1, j] = filler.saturated_et
+        saturated.add((number_now[0], (i - 1, j)))
+        return sums, "saturated jet dropped"
+
     def step(menu):
         if menu == 0:
             return (lambda: flat(LIMIT), raised, lambda: flat(4095),
@@ -616,19 +627,25 @@ def pileup_limits():
                     lambda: quiet_count(highest_count))
         if menu == 1:
             return (single_quiet, lambda: flat(4095), fallback_edges, lambda: raised(5000))
-        if menu in (2, 3):
+        if menu == 2:
             return (lambda: flat(LIMIT), raised, fallback_edges, lambda: flat(0))
+        if menu == 3:
+            return (lambda: flat(LIMIT), raised, fallback_edges, dropped_saturated)
         return tuple(lambda shift=shift: quiet_count(minimum + shift, low=int(rng.integers(0, 200)),
                                                      busy=200)
                      for shift in (-1, 0, 1))
 
     total = first_of[-1] + 12
     menu_of = schedule.menu_of(total)
+    saturated = set()
+    number_now = [0]
     for number in range(total):
+        number_now[0] = number
         makers = step(menu_of[number])
         sums, intent = makers[number % len(makers)]()
         intents.append(intent)
-        schedule.emit(case, number, raw_of(filler, sums), comment=intent)
+        marked = [cell for at, cell in saturated if at == number]
+        schedule.emit(case, number, raw_of(filler, sums, marked), comment=intent)
     frames = finish(case, raw_of(filler, grid()))
     check_menus(case, [committed({**start, **menu}) for menu in menus], menu_of)
     frames = frames[:total]
@@ -660,6 +677,13 @@ def pileup_limits():
         raise ModelError("pileup_limits: a jet reported under FALLBACK 65535 is not W - 65535")
     if {window for _, window, _ in edges} != {65535, 65536}:
         raise ModelError("pileup_limits: no window at 65535 and 65536 under FALLBACK 65535")
+    hidden = [number for number, intent in enumerate(intents) if intent == "saturated jet dropped"]
+    for number in hidden:
+        frame = frames[number]
+        if frame.reported or not frame.found or not frame.found[0][2] or frame.flag_any:
+            raise ModelError(f"pileup_limits: crossing {number} does not drop its saturated jet "
+                             "with nothing else saturated")
+    case.notes.append(f"{len(hidden)} crossings drop a saturated jet, header status bit 1 clear")
     case.notes.append(f"{len(full)} crossings with P {9 * LIMIT} from Nq {supers}, highest P "
                       f"{highest} from Nq {highest_count}, {len(edges)} windows at 65535 or "
                       "65536 under FALLBACK 65535")
