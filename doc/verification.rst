@@ -1088,7 +1088,7 @@ Top-level tests
      - passed
 
 The results of the five ``pileup_`` tests, here and in the reduced build,
-are those of ``make test`` with ``JOBS=2`` and seed 1 on commit 9abf172, not of
+are those of ``make test`` with ``JOBS=2`` and seed 1 on commit 7a767d5, not of
 the CI run. Their generator builds every frame a second time from its own
 estimate, apart from the model, and stops when the two differ.
 
