@@ -3207,6 +3207,29 @@ Simulation limits
    * - Reduced build
      - The reduced build runs only the tests of
        ``dv/tb/tests_reduced.list``.
+   * - Pile-up stimulus
+     - The ``pileup_`` generators other than ``pileup_disabled`` lay out
+       super-tower sums under the reset row factors, where every tower ET up
+       to 4,030 has a code. Sums above about 27,000 are not made.
+       ``pileup_drop_all`` and ``pileup_retune`` are the only pile-up tests
+       with bad links, and those are CRC errors on single core links, so the
+       excluded flag is set on few reported jets (3 crossings in
+       ``pileup_drop_all``, 8 in ``pileup_retune``). Masked halo rows and
+       down links are not driven by these tests. The flag of a dropped jet
+       cannot be seen at the ports.
+   * - Pile-up timing
+     - The estimate of a crossing is checked only through the frames. In
+       ``pileup_retune`` every enabled crossing has an estimate (P, Nq and
+       the fallback flag) that differs from that of the crossing before, so
+       an estimate applied to the wrong crossing changes the frame. The cycle
+       at which the estimate leaves il_jet_find is not seen at the ports, and
+       commits are never placed within two slots of a crossing-zero.
+   * - ``pileup_disabled``
+     - The expected frames are compared with a second run of the same model
+       with the pile-up registers left at reset, which shows that the model
+       ignores the settings while subtraction is disabled. The match with
+       release 1.0 itself rests on the frame that the generator builds from
+       the jets of the release and on the existing tests passing unchanged.
    * - Stream contents
      - Only cases with a ``stream`` line compare the readout stream. The
        others check the stream rules and silence before the first accept.
