@@ -3214,9 +3214,9 @@ Simulation limits
        ``pileup_drop_all`` and ``pileup_retune`` are the only pile-up tests
        with bad links, and those are CRC errors on single core links, so the
        excluded flag is set on few reported jets (3 crossings in
-       ``pileup_drop_all``, 8 in ``pileup_retune``). Masked halo rows and
-       down links are not driven by these tests. The flag of a dropped jet
-       cannot be seen at the ports.
+       ``pileup_drop_all``, 8 in ``pileup_retune``). Masked links and down links
+       are driven only in ``pileup_disabled``, with subtraction disabled. The
+       flag of a dropped jet cannot be seen at the ports.
    * - Pile-up timing
      - The estimate of a crossing is checked only through the frames. In
        ``pileup_retune`` every enabled crossing has an estimate (P, Nq and
