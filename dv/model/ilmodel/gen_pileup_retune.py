@@ -600,14 +600,15 @@ def pileup_limits():
         sums.flat[int(rng.integers(0, supers))] = int(rng.integers(0, 4095))
         return sums, "Nq 1"
 
-    edges = []
+    edge_cells = []
+    saturated_cells = []
 
     def fallback_edges():
         # windows at 65535 and 65536 on a busy field with nothing quiet
         sums = grid(5000)
         for i, j in spaced_cells(rng, 2, gap=4):
-            sums[i, j] = 65535 + len(edges) % 2 - 8 * 5000
-            edges.append((i, j))
+            sums[i, j] = 65535 + len(edge_cells) % 2 - 8 * 5000
+            edge_cells.append((i, j))
         return sums, "W at the fallback"
 
     def dropped_saturated():
@@ -617,7 +618,7 @@ def pileup_limits():
         i, j = centre(0)
         sums[i, j] = 27000
         sums[i - 1, j] = filler.saturated_et
-        saturated.add((number_now[0], (i - 1, j)))
+        saturated_cells.append((i - 1, j))
         return sums, "saturated jet dropped"
 
     def step(menu):
@@ -637,15 +638,12 @@ def pileup_limits():
 
     total = first_of[-1] + 12
     menu_of = schedule.menu_of(total)
-    saturated = set()
-    number_now = [0]
     for number in range(total):
-        number_now[0] = number
         makers = step(menu_of[number])
         sums, intent = makers[number % len(makers)]()
         intents.append(intent)
-        marked = [cell for at, cell in saturated if at == number]
-        schedule.emit(case, number, raw_of(filler, sums, marked), comment=intent)
+        schedule.emit(case, number, raw_of(filler, sums, saturated_cells), comment=intent)
+        saturated_cells.clear()
     frames = finish(case, raw_of(filler, grid()))
     check_menus(case, [committed({**start, **menu}) for menu in menus], menu_of)
     frames = frames[:total]
