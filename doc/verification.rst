@@ -1099,6 +1099,64 @@ Top-level tests
        with jets kept with the flag and jets dropped beside each bad link,
        and jets kept without the flag one row past them
      - passed, ``make test`` on commit 0780267
+   * - ``pileup_drop_all``
+     - pile-up subtraction with the estimate from a quiet outer ring and with
+       the fallback (a flat field at the quiet threshold): crossings where
+       every jet has W ≤ P, crossings with 9 to 13 jets of which 1 to 7 are
+       reported, and crossings with one jet at W = P + 1 beside one at W = P,
+       a CRC error on one core link in every fourth crossing of the ring
+     - every frame exact, the number of jets found and reported in every
+       crossing as the case means, and the excluded flag on some reported
+       jet
+     - passed
+   * - ``pileup_plateau``
+     - ties of 2 to 11 jets at equal W above P, at P and at P + 1, equal W
+       from a peak alone and from a peak with a partner, towers with a
+       saturated HAD layer at the centre of a jet window and beside it
+     - every frame exact, ties reported in position order, no jet at W = P,
+       ET 1 at W = P + 1, the saturation flag on every saturated jet
+     - passed
+   * - ``pileup_limits``
+     - ``QUIET_THRESHOLD`` 4,095 with every quiet S at 4,094, the count of
+       quiet super-towers that gives the highest P (119, P 36,850), no quiet
+       super-tower, ``MIN_COUNT`` 0 with one quiet super-tower and with none,
+       ``MIN_COUNT`` 255, ``FALLBACK`` 65,535 with windows at 65,535 and
+       65,536, ``FALLBACK`` 0, a core-edge jet dropped by the fallback with
+       the only saturated tower in its halo, and Nq one below, at and one
+       above a ``MIN_COUNT`` of 96
+     - every frame exact, P 36,846 from Nq 144 and a quiet sum of
+       144 × 4,094, the fallback flag where Nq is below the minimum, header
+       status bit 1 clear where the only saturated jet is dropped
+     - passed
+   * - ``pileup_retune``
+     - 13 commits of ``PILEUP_CTRL`` and ``PILEUP_FALLBACK`` under traffic
+       that enable, disable and retune the quiet threshold, the minimum and
+       the fallback, one of them made while subtraction is disabled, 5 of
+       them deferred with a second resync while deferred, a refused shadow
+       write with every commit, CRC errors on single links, then a restart
+       with subtraction enabled and 12 crossings after the next crossing-zero,
+       and a reset in mid-traffic after which the settings return through a
+       commit
+     - every frame exact, with every crossing within six of a commit chosen
+       so that its frame differs under the settings across the commit, the
+       model frame of each such crossing equal to the one under its own
+       settings and not the other (equal to both around the commit made while
+       disabled), and the estimate of every enabled crossing different from
+       that of the crossing before
+     - passed
+   * - ``pileup_disabled``
+     - 281 crossings of the ``physics`` traffic with random CRC errors and
+       crossing mismatches, a link that drops and aligns again, masked links,
+       ``ENABLE`` clear with nonzero quiet threshold, minimum and fallback,
+       and two commits that change them
+     - every frame exact, and every expected frame equal to the one the model
+       gives for the same stimulus with the pile-up registers left at reset
+     - passed
+
+The results of the five ``pileup_`` tests, here and in the reduced build,
+are those of ``make test`` with ``JOBS=2`` and seed 1 on commit 7a767d5, not of
+the CI run. Their generator builds every frame a second time from its own
+estimate, apart from the model, and stops when the two differ.
 
 Every readout test reads ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``,
 ``RO_WINDOW_ERROR_COUNT``, ``RO_WATERMARK`` and ``IRQ_STATUS`` at the end.
@@ -1290,6 +1348,17 @@ written with ``--geometry reduced``.
      - failed, listed in ``dv/known_failures.txt``: the bound assertion
        ``pileup_tag_match`` of il_obj_sort stops each at t(0) + 52 of crossing
        0, ``make test`` on commit 0780267
+   * - ``pileup_disabled``
+     - the full-build case at reduced size
+     - as in the full build
+     - passed
+   * - ``pileup_limits``, ``pileup_retune``
+     - the full-build cases at reduced size, 9 super-towers, a ``MIN_COUNT``
+       of 6 in ``pileup_limits``, where the highest P is 36,846 from Nq 9
+     - as in the full build
+     - failed, listed in ``dv/known_failures.txt``: with subtraction enabled
+       word 24 is 0, the jets keep their W and the bound assertion
+       ``pileup_tag_match`` fails
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
@@ -3236,6 +3305,29 @@ Simulation limits
    * - Reduced build
      - The reduced build runs only the tests of
        ``dv/tb/tests_reduced.list``.
+   * - Pile-up stimulus
+     - The ``pileup_`` generators other than ``pileup_disabled`` lay out
+       super-tower sums under the reset row factors, where every tower ET up
+       to 4,030 has a code. Sums above about 27,000 are not made.
+       ``pileup_drop_all`` and ``pileup_retune`` are the only pile-up tests
+       with bad links, and those are CRC errors on single core links, so the
+       excluded flag is set on few reported jets (3 crossings in
+       ``pileup_drop_all``, 8 in ``pileup_retune``). Masked links and down links
+       are driven only in ``pileup_disabled``, with subtraction disabled. The
+       flag of a dropped jet cannot be seen at the ports.
+   * - Pile-up timing
+     - The estimate of a crossing is checked only through the frames. In
+       ``pileup_retune`` every enabled crossing has an estimate (P, Nq and
+       the fallback flag) that differs from that of the crossing before, so
+       an estimate applied to the wrong crossing changes the frame. The cycle
+       at which the estimate leaves il_jet_find is not seen at the ports, and
+       commits are never placed within two slots of a crossing-zero.
+   * - ``pileup_disabled``
+     - The expected frames are compared with a second run of the same model
+       with the pile-up registers left at reset, which shows that the model
+       ignores the settings while subtraction is disabled. The match with
+       release 1.0 itself rests on the frame that the generator builds from
+       the jets of the release and on the existing tests passing unchanged.
    * - Stream contents
      - Only cases with a ``stream`` line compare the readout stream. The
        others check the stream rules and silence before the first accept.
