@@ -3015,7 +3015,8 @@ interface by the two low bits of the slot index).
 
 The four pile-up points are written on the ``pileup``, ``jet``, ``objects``
 and ``cfg`` interfaces of ``il_l1calo`` and do not read unit internals. They
-were added after the coverage run given below and have not been measured.
+were added after the coverage run given below and have not been measured by
+``make coverage``.
 
 Results
 ~~~~~~~
