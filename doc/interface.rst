@@ -275,7 +275,7 @@ Only the last row is a port-level requirement.
    * - eg_find, jet_find, esum: last region column, jet column and sums
      - 40
    * - jet_find: pile-up estimate P, Nq and fallback flag
-     - 42
+     - 37
    * - obj_sort: sorted lists, pile-up subtracted
      - 49
    * - out_fmt: frame and CRC complete

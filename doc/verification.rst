@@ -3165,9 +3165,8 @@ and counts as not hit.
      - not run
    * - ``pileup_largest_estimate``
      - ``il_l1calo``
-     - an estimate (fallback flag clear) of at least 36,846, nine times
-       4094. The largest estimate is 36,846 in the reduced build and 36,850
-       in the full build, where Nq is 118 or 119 and every quiet S is 4094.
+     - an estimate (fallback flag clear) of 36,850, the largest of the full
+       build, where Nq is 118 or 119 and every quiet S is 4094
      - not run
    * - ``pileup_jet_dropped``
      - ``il_l1calo``

@@ -23,10 +23,8 @@ module il_l1calo_pileup_cov #(
     input logic [1:0] bank_enable
 );
 
-  // Nine times 4094, every quiet S at its largest. The rounding of R(n) lifts
-  // the largest estimate of the full build to 36,850 (Nq of 118 or 119), so the
-  // point accepts any estimate from this value up.
-  localparam int unsigned PILEUP_LARGEST = 36846;
+  // every quiet S at 4094 with Nq of 118 or 119, where the rounding of R(n) is largest
+  localparam int unsigned PILEUP_LARGEST = 36850;
   localparam int unsigned COUNT_W = $clog2(JET_OBJECTS + 1);
 
   // jets found per crossing, up to the length of the list
@@ -62,7 +60,7 @@ module il_l1calo_pileup_cov #(
   pileup_fallback_used: cover property (@(posedge clk) disable iff (rst)
       pileup_valid && pileup_fallback);
   pileup_largest_estimate: cover property (@(posedge clk) disable iff (rst)
-      pileup_valid && !pileup_fallback && pileup >= PILEUP_W'(PILEUP_LARGEST));
+      pileup_valid && !pileup_fallback && pileup == PILEUP_W'(PILEUP_LARGEST));
   pileup_jet_dropped: cover property (@(posedge clk) disable iff (rst)
       objects_valid && bank_enable[objects_epoch] && reported < found_q[objects_slot]);
   pileup_excluded_jet: cover property (@(posedge clk) disable iff (rst)

@@ -413,8 +413,12 @@ module il_jet_find
     end
   end
 
-  // pile-up estimate, presented at t(N) + 42 with group 7 at t(N) + 31
-  localparam int unsigned PILEUP_DELAY = 11;
+  // Pile-up estimate, six cycles after the last beat inside the grid: t(N) + 37 in the
+  // full build and t(N) + 31 in the reduced build, whose sort pairs its lists at t(N) + 34.
+  localparam int unsigned PILEUP_DELAY = 6;
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned PILEUP_GROUP = (COLS - 1) / COLUMNS_PER_WORD;
+  /* verilator lint_on UNUSEDPARAM */
 
   il_jet_find_pileup #(
       .ROWS (ROWS),

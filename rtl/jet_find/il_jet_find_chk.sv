@@ -4,7 +4,8 @@ module il_jet_find_chk
     parameter int unsigned JET_ROWS = 8,
     parameter int unsigned JET_COLS = 8,
     parameter int unsigned FIRST_BEAT_DELAY = 5,
-    parameter int unsigned PILEUP_DELAY = 11,
+    parameter int unsigned PILEUP_DELAY = 6,
+    parameter int unsigned PILEUP_GROUP = 7,
     parameter int unsigned SUPER_TOWERS = 144
 ) (
     input logic                                     clk,
@@ -38,12 +39,12 @@ module il_jet_find_chk
     );
   end
 
-  // group 7 is presented at t(N) + 31 and the estimate is due by t(N) + 42
-  localparam int unsigned FINAL_GROUP = PAYLOAD_WORDS - 1;
-  localparam int unsigned PILEUP_BUDGET = 11;
+  // group g is presented at t(N) + 24 + g and the estimate is due by t(N) + 37
+  localparam int unsigned PILEUP_BUDGET = 13 - PILEUP_GROUP;
 
   if (PILEUP_DELAY < 2 || PILEUP_DELAY > PILEUP_BUDGET) begin : g_pileup_budget
-    $error("estimate %0d cycles after group 7, budget %0d", PILEUP_DELAY, PILEUP_BUDGET);
+    $error("estimate %0d cycles after group %0d, budget %0d", PILEUP_DELAY, PILEUP_GROUP,
+           PILEUP_BUDGET);
   end
 
   // group 0 beats in flight
@@ -219,7 +220,7 @@ module il_jet_find_chk
     if (rst) begin
       finished <= '0;
     end else begin
-      finished <= {finished[PILEUP_DELAY-2:0], tower_valid && tower_group == WORD_INDEX_W'(FINAL_GROUP)};
+      finished <= {finished[PILEUP_DELAY-2:0], tower_valid && tower_group == WORD_INDEX_W'(PILEUP_GROUP)};
     end
   end
 
@@ -234,11 +235,11 @@ module il_jet_find_chk
   pileup_on_time :
   assert property (@(posedge clk) disable iff (rst)
       finished[PILEUP_DELAY-1] |-> pileup_valid && pileup_tag == finished_tag[PILEUP_DELAY-1])
-  else $error("estimate missing %0d cycles after group 7", PILEUP_DELAY);
+  else $error("estimate missing %0d cycles after group %0d", PILEUP_DELAY, PILEUP_GROUP);
 
   no_stray_pileup :
   assert property (@(posedge clk) disable iff (rst) pileup_valid |-> finished[PILEUP_DELAY-1])
-  else $error("estimate without group 7 %0d cycles before", PILEUP_DELAY);
+  else $error("estimate without group %0d %0d cycles before", PILEUP_GROUP, PILEUP_DELAY);
 
   pileup_zero_disabled :
   assert property (@(posedge clk) disable iff (rst)
@@ -280,6 +281,7 @@ bind il_jet_find il_jet_find_chk #(
     .JET_COLS        (JET_COLS),
     .FIRST_BEAT_DELAY(FIRST_BEAT_DELAY),
     .PILEUP_DELAY    (PILEUP_DELAY),
+    .PILEUP_GROUP    (PILEUP_GROUP),
     .SUPER_TOWERS    (ROWS * COLS / 4)
 ) u_jet_find_chk (
     .clk          (clk),

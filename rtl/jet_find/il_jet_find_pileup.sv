@@ -4,7 +4,7 @@ module il_jet_find_pileup
 #(
     parameter int unsigned ROWS = FULL_ROWS,
     parameter int unsigned COLS = FULL_COLS,
-    parameter int unsigned DELAY = 11
+    parameter int unsigned DELAY = 6
 ) (
     input logic               clk,
     input logic               rst,
@@ -23,7 +23,7 @@ module il_jet_find_pileup
   localparam bit LAST_GROUP_HAS_TWO = LAST_GROUP % 2 == 1 &&
       (COLUMNS_PER_WORD * LAST_GROUP + 1) / 2 < SUPER_COLS;
 
-  // bit k of the timing chain is set k + 1 cycles after the group 7 beat
+  // bit k of the timing chain is set k + 1 cycles after the last beat in the grid
   localparam int unsigned TABLE_DUE = 2;
   localparam int unsigned PRODUCT_DUE = 3;
   localparam int unsigned RESULT_DUE = DELAY - 2;
@@ -229,7 +229,7 @@ module il_jet_find_pileup
   logic [RESULT_DUE:0] due;
   tag_t               final_tag;
 
-  assign final_beat = tower.valid && tower.group == WORD_INDEX_W'(FINAL_GROUP);
+  assign final_beat = tower.valid && tower.group == WORD_INDEX_W'(LAST_GROUP);
 
   always_ff @(posedge clk) begin
     if (rst) begin

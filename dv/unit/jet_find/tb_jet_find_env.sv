@@ -21,7 +21,7 @@ module tb_jet_find_env
   localparam int unsigned GROUPS = 8;
   localparam int unsigned FIRST_GROUP_OFFSET = 24;
   localparam int unsigned LAST_BEAT_OFFSET = 40;
-  localparam int unsigned PILEUP_OFFSET = 42;
+  localparam int unsigned PILEUP_OFFSET = 37;
   localparam int unsigned SUPER_TOWERS = SUPER_ROWS * SUPER_COLS;
   localparam int unsigned MAX_TOWER_ET = 8190;
 
