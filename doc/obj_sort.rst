@@ -114,9 +114,10 @@ selected after them. ``objects.pileup`` carries the fallback flag, Nq and P of
 the estimate used.
 
 The estimate of crossing N must arrive at least one cycle before the pair of N
-and not before the pair of crossing N − 2. In the chip it arrives about
-t(N) + 42, and the pair of N is at t(N) + 47, so one estimate at most is held
-at a time.
+and not before the pair of crossing N − 2. In the full build it arrives at
+t(N) + 37 and the pair of N is at t(N) + 47, so the estimate of N + 1, which
+arrives at t(N) + 46, is held beside it for one cycle. In the reduced build the
+estimate arrives at t(N) + 31 and the pair is at t(N) + 34.
 
 Limits
 ~~~~~~
