@@ -422,7 +422,11 @@ held. The cases below failed on the plan as first written.
      - medium
      - ``PILEUP_FALLBACK``, committed like the other settings, is used when
        Nq is below ``MIN_COUNT``, and the fallback flag of word 24 says so.
-     - PENDING_P1
+     - ``top/pileup_min_count`` and ``top_reduced/pileup_min_count`` (Nq one
+       below, at and one above ``MIN_COUNT``, and a ramp through it),
+       ``top/physics_pileup`` (23 crossings on the fallback), ``unit/jet_find``
+       (every count from 0 to the super-tower count, ``MIN_COUNT`` 0), cover
+       point ``pileup_fallback_used``
    * - P2
      - A masked or bad link reads as empty towers on the tower stream. With
        six halo links masked, 24 dead super-towers counted as quiet with
@@ -431,7 +435,11 @@ held. The cases below failed on the plan as first written.
      - The link flags of each crossing travel to il_jet_find with its tag,
        outside the data gating, and a super-tower with a tower of a bad or
        masked link is excluded.
-     - PENDING_P2
+     - ``top/pileup_bad_links`` and ``top_reduced/pileup_bad_links`` (a
+       masked halo row pair, CRC errors on one and two links, a down link and
+       crossing mismatches, with Nq also counted by the generator),
+       ``top_reduced/pileup_small``, ``unit/jet_find`` (random bad and masked
+       links)
    * - P3
      - A jet beside a dead link has fewer live super-towers in its window but
        gets the full P, so a jet of W 160 at the core edge beside a dead row
@@ -441,7 +449,10 @@ held. The cases below failed on the plan as first written.
        the jets after the sort, and sorting after the estimate does not fit
        54 cycles. Such a jet carries the excluded flag, the specification
        states the effect, and the README lists it as a known limit.
-     - PENDING_P3
+     - ``top/pileup_jet_flag`` (jets beside a masked link and a CRC-error
+       link: flag set, ET W − P, dropped at W ≤ P, and jets one row past the
+       window unflagged), ``unit/jet_find`` (the flag of every jet), cover
+       point ``pileup_excluded_jet``
    * - P4
      - With subtraction disabled and a quiet threshold left programmed, word
        24 carried Nq, so frames and their CRC differed from those of the chip
@@ -449,7 +460,11 @@ held. The cases below failed on the plan as first written.
      - medium
      - P, Nq and the fallback flag are 0 in the frame while subtraction is
        disabled, and so is the excluded flag of every jet.
-     - PENDING_P4
+     - ``top/pileup_disabled`` and ``top_reduced/pileup_disabled`` (nonzero
+       pile-up settings with ``ENABLE`` clear, every frame equal to the one
+       the model gives with the pile-up registers at reset), every earlier
+       test unchanged, and the ``il_out_fmt_chk`` assertion that word 24 bits
+       31:4 and every jet bit 26 are 0 for a disabled crossing
    * - P5
      - P of crossing N is ready after the jets of N have left il_jet_find, so
        a P sent with the tag of the jet stream met the tag of crossing N + 1.
@@ -460,4 +475,8 @@ held. The cases below failed on the plan as first written.
        Σq and Nq, the settings are read with its epoch, P leaves as its own
        field with its own valid and tag, and il_obj_sort applies it only to
        the list of the same crossing, under a bound assertion.
-     - PENDING_P5
+     - ``top/pileup_retune`` and ``top_reduced/pileup_retune`` (resyncs
+       under traffic that enable, disable and retune the four settings, every
+       crossing old or new), ``top_reduced/pileup_small`` (a commit at a
+       resync), and the bound assertions ``pileup_tag_match`` of
+       ``il_obj_sort_chk`` and ``pileup_on_time`` of ``il_jet_find_chk``

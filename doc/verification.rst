@@ -2762,13 +2762,13 @@ in its test phase, so every row ran.
      - killed
    * - M02
      - out_fmt
-     - ``il_out_fmt.sv:372``
+     - ``il_out_fmt.sv:387``
      - one-to-zero
      - ``unit/out_fmt``
      - killed
    * - M03
      - out_fmt
-     - ``il_out_fmt.sv:218``
+     - ``il_out_fmt.sv:228``
      - lt-to-le
      - ``unit/out_fmt``
      - killed
@@ -2882,7 +2882,7 @@ in its test phase, so every row ran.
      - killed
    * - M22
      - obj_sort
-     - ``il_obj_sort.sv:46``
+     - ``il_obj_sort.sv:48``
      - ne-to-eq
      - ``unit/obj_sort``
      - killed
@@ -2934,6 +2934,37 @@ in its test phase, so every row ran.
      - and-to-or
      - ``unit/mon``
      - killed
+   * - M31
+     - jet_find
+     - ``il_jet_find_pileup.sv:263``
+     - zero-to-one
+     - ``unit/jet_find``
+     - pending
+   * - M32
+     - jet_find
+     - ``il_jet_find.sv:399``
+     - or-to-and
+     - ``unit/jet_find``
+     - killed
+   * - M33
+     - obj_sort
+     - ``il_obj_sort.sv:157``
+     - and-to-or
+     - ``unit/obj_sort``
+     - killed
+   * - M34
+     - jet_find
+     - ``il_jet_find_pileup.sv:124``
+     - and-to-or
+     - ``unit/jet_find``
+     - killed
+   * - M35
+     - jet_find
+     - ``il_jet_find_pileup.sv:50``
+     - lt-to-le
+     - ``unit/jet_find``
+     - pending
+
 
 Two rows carry a waiver. M09 adds a loop pass that reads buffer 3, which
 il_lnk_rx never selects because its buffer index runs 0, 1, 2 from reset, so

@@ -9,9 +9,12 @@ object links. Accepted crossings are read out of a 512-crossing pipeline over
 AXI4-Stream. The chip is configured over APB4 and timed by a 4-bit
 fast-command port. The specification is `doc/interface.rst`.
 
-This is release 1.0. Its sign-off runs (Measured results) were made on commit
-7c7050a, and later commits change documents only. Each unit layout names the
-commit it was taken on, and the RTL of every unit is unchanged since.
+Release 1.0 is the chip without pile-up subtraction. Its sign-off runs
+(Measured results) were made on commit 7c7050a, and each unit layout names the
+commit it was taken on. Pile-up subtraction has been added since, in il_jet_find,
+il_obj_sort, il_out_fmt and il_ctl, with the masked link flags carried by
+il_twr_cal. The sign-off runs of release 1.0 have not been made again on it
+(see Known issues).
 
 ```
  36 links ─► lnk_rx ─┬─► twr_cal ─┬─► eg_find ──┬─► obj_sort ─► out_fmt ─► 4 object links
@@ -30,6 +33,11 @@ commit it was taken on, and the RTL of every unit is unchanged since.
 - Six e/γ threshold planes with 4 by 4 templates, region codes and cluster ET.
 - Jets from 2 by 2 super-tower sums with the asymmetric local maximum, and
   ΣET, Ex and Ey from thresholded column sums.
+- Pile-up subtraction: one estimate a crossing from the quiet super-towers of
+  the whole grid, leaving out those of bad or masked links, with a minimum
+  count and a fallback value, subtracted from the selected jets. P, Nq and the
+  fallback flag are sent in every frame. It is off after reset, and while it
+  is off every output is that of release 1.0.
 - Folded bitonic selection of the 12 highest e/γ objects and 8 highest jets.
 - Readout with accept windows of 1 to 3 crossings, a 64-crossing
   derandomizer, zero suppression and throttle.
@@ -161,6 +169,24 @@ untested or weak, with its reason. Failing tests are listed in
 `dv/known_failures.txt`. The limits of the tests are given in full in
 `doc/verification.rst`, section Limits of the tests.
 
+- A jet beside a bad or masked link gets the full pile-up estimate P, though
+  its window has fewer live super-towers, so its ET lacks the energy of the
+  dead towers and is still reduced by all of P. A correction per window would
+  reorder the jets after they are selected, and sorting after the estimate
+  does not fit the 54 cycles. Such a jet carries the excluded flag (bit 26 of
+  its word), and the specification (Pile-up subtraction) states the effect.
+- The sign-off runs have not been made on the pile-up subtraction RTL. `make
+  synth`, `make power`, `make gate`, `make formal` at full depth, `make
+  readout-full`, the two-core CI and the layouts of the changed units
+  (il_jet_find, il_obj_sort, il_out_fmt, il_ctl and il_twr_cal) are those of
+  release 1.0 in Measured results. Unit syntheses of the changed units on the
+  new RTL are given in `syn/README.rst`. The three `ctl_commit` proof tasks of
+  the pile-up settings have run at their CI depth only.
+- il_obj_sort matches a pile-up estimate to its crossing by slot index alone,
+  and a crossing whose estimate is missing is reported without subtraction.
+  No assertion requires an estimate at every pair, because the unit testbench
+  also runs crossings without one. In the chip il_jet_find sends one estimate
+  for every crossing.
 - The CI disk peak was measured once, on commit 83fa841 with 1 proof job and
   2 simulation jobs, and gave 1.25 GiB in the repository (`make ci`). The
   suite has grown since from 55 to 112 top-level tests, runs with more jobs
