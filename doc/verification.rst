@@ -2939,7 +2939,7 @@ in its test phase, so every row ran.
      - ``il_jet_find_pileup.sv:263``
      - zero-to-one
      - ``unit/jet_find``
-     - pending
+     - equivalent (eqy, 96 partitions)
    * - M32
      - jet_find
      - ``il_jet_find.sv:399``
@@ -2963,8 +2963,18 @@ in its test phase, so every row ran.
      - ``il_jet_find_pileup.sv:50``
      - lt-to-le
      - ``unit/jet_find``
-     - pending
+     - equivalent (eqy, 100 partitions)
 
+
+Rows M31 to M35 were drawn by ``scripts/mutants.py --draw-changed a34c4de``
+on the lines of pile-up subtraction and committed before they ran. M35 widens
+a generate condition so that the full build also takes the short-grid test of
+a beat, which is always true there. M31 resets the table enable of the
+estimator to 1. That register is loaded before every read by the timing chain,
+which reset clears, so ``M31.eqy`` takes neither it nor the chain as a match
+point and proves the estimate through them at depth 8. The results of M31 to
+M35 are those of ``scripts/mutants.py`` run on these rows alone on commit
+c035270, with ``unit/jet_find`` and ``unit/obj_sort``, not of a CI run.
 
 Two rows carry a waiver. M09 adds a loop pass that reads buffer 3, which
 il_lnk_rx never selects because its buffer index runs 0, 1, 2 from reset, so

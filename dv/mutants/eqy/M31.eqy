@@ -13,8 +13,8 @@ prep -top il_jet_find_eqy
 # the reciprocal table is read as a ROM, which the solver takes only as logic
 memory_map
 # the table enable differs only in its reset value and is read only behind the timing chain,
-# which reset clears, so it is no match point and the proof follows it through the chain
-select -set points t:*dff* %co1:+[Q] w:* %i x:* %u w:*table_enable* %d
+# which reset clears, so neither is a match point and the proof follows both
+select -set points t:*dff* %co1:+[Q] w:* %i x:* %u w:*u_pileup.table_enable %d w:*u_pileup.due %d
 rename -hide w:* @points %d
 
 [collect *]
