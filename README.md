@@ -182,6 +182,11 @@ untested or weak, with its reason. Failing tests are listed in
   release 1.0 in Measured results. Unit syntheses of the changed units on the
   new RTL are given in `syn/README.rst`. The three `ctl_commit` proof tasks of
   the pile-up settings have run at their CI depth only.
+- The pile-up estimator of il_jet_find forms the super-tower sums of the whole
+  grid, and its held towers, apart from those of the jet window, which keeps
+  only the core and one halo ring. This duplicates the adders of the kept rows
+  and is most of the growth of il_jet_find from 19,857 to 30,658 cells (`make
+  synth BLOCK=il_jet_find`). Sharing them was not tried.
 - il_obj_sort matches a pile-up estimate to its crossing by slot index alone,
   and a crossing whose estimate is missing is reported without subtraction.
   No assertion requires an estimate at every pair, because the unit testbench
