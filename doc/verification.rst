@@ -474,8 +474,8 @@ Verilator adds its own summary lines, which start with ``-``.
 Tests
 -----
 
-Every result in this document is that of the ``make ci`` run of commit 7c7050a
-by ``.ci/run`` on a fresh clone with seed 1 and two cores (``taskset -c 0,1``),
+Every result in this document is that of the ``make ci`` run of commit cc14340
+by ``.ci/run`` on a fresh clone with an empty ``HOME``, seed 1 and eight cores,
 unless its section names another run. Later commits change documents only.
 
 In that run every test ran once on the coverage build with assertions on, and
@@ -1042,8 +1042,7 @@ Top-level tests
      - every frame exact with P, Nq and the fallback flag in word 24, jets
        reduced by P, dropped and flagged, latency 54, output crossing number
        equal to the input plus six
-     - passed in ``make test`` on the pile-up RTL of 47a075c, not in a
-       ``make ci`` run
+     - passed
    * - ``pileup_known``
      - 40 crossings of one uniform tower code on all 576 towers, 10 codes in
        turn, with up to 20 hot super-towers at least two apart in the core
@@ -1052,7 +1051,7 @@ Top-level tests
      - every frame exact, and P, Nq, the fallback flag and the eight jet
        words also worked out by the generator from the tower codes, the
        super-tower count and the estimate formula, apart from the model
-     - passed, ``make test`` on commit 0780267
+     - passed
    * - ``pileup_min_count``
      - Nq one below, at and one above ``MIN_COUNT`` (96), twice each, then a
        ramp of 60 crossings in which the quiet sums rise and Nq falls from
@@ -1060,13 +1059,13 @@ Top-level tests
      - every frame exact, with the fallback value and flag below
        ``MIN_COUNT`` and the estimate at and above it, and Nq of every
        crossing as the generator counts it
-     - passed, ``make test`` on commit 0780267
+     - passed
    * - ``pileup_all_quiet``
      - every super-tower quiet at ``QUIET_THRESHOLD`` 4095 and ``MIN_COUNT``
        144, all 144 sums at 4094 (the largest Σq, giving P 36,846), at 4093
        and at 0, and random sums below the threshold
      - every frame exact, P and Nq 144 as the generator works them out
-     - passed, ``make test`` on commit 0780267
+     - passed
    * - ``pileup_none_quiet``
      - every super-tower sum at or above ``QUIET_THRESHOLD`` 40 with
        ``MIN_COUNT`` 0 and ``PILEUP_FALLBACK`` 0xFFFF, among them every sum
@@ -1076,7 +1075,7 @@ Top-level tests
      - every frame exact, Nq 0 with the fallback value and flag, the
        saturated jet dropped and with it the saturated bit of the header
        status, then Nq 144 with the estimate
-     - passed, ``make test`` on commit 0780267
+     - passed
    * - ``pileup_bad_links``
      - the three links of halo row pair 11 masked, their unmask committed
        at a resync and their realignment at a crossing-zero, CRC errors on
@@ -1087,7 +1086,7 @@ Top-level tests
      - every frame exact, every link status as the case means, and Nq of
        every crossing equal to 144 less the excluded and the busy
        super-towers as the generator counts them, with P
-     - passed, ``make test`` on commit 0780267
+     - passed
    * - ``pileup_jet_flag``
      - link 15 masked and CRC errors on link 32 in every other crossing,
        jets centred beside each of them (super-tower rows 2 to 4 and 7 to 9)
@@ -1098,7 +1097,7 @@ Top-level tests
        the window has a bad or masked link, and the jets with W ≤ P dropped,
        with jets kept with the flag and jets dropped beside each bad link,
        and jets kept without the flag one row past them
-     - passed, ``make test`` on commit 0780267
+     - passed
    * - ``pileup_drop_all``
      - pile-up subtraction with the estimate from a quiet outer ring and with
        the fallback (a flat field at the quiet threshold): crossings where
@@ -1153,10 +1152,10 @@ Top-level tests
        gives for the same stimulus with the pile-up registers left at reset
      - passed
 
-The results of the five ``pileup_`` tests, here and in the reduced build,
-are those of ``make test`` with ``JOBS=2`` and seed 1 on commit 7a767d5, not of
-the CI run. Their generator builds every frame a second time from its own
-estimate, apart from the model, and stops when the two differ.
+The generator of the ``pileup_drop_all``, ``pileup_plateau``,
+``pileup_limits``, ``pileup_retune`` and ``pileup_disabled`` tests builds every
+frame a second time from its own estimate, apart from the model, and stops when
+the two differ.
 
 Every readout test reads ``RO_ACCEPT_COUNT``, ``RO_DROP_COUNT``,
 ``RO_WINDOW_ERROR_COUNT``, ``RO_WATERMARK`` and ``IRQ_STATUS`` at the end.
@@ -1335,9 +1334,7 @@ written with ``--geometry reduced``.
      - every frame exact, with every Nq from 0 to 9, excluded super-towers,
        flagged and dropped jets, saturated jets dropped on the fallback with
        header status bit 1 clear, latency 54
-     - failed in ``make test`` on the pile-up RTL of 47a075c (the
-       ``pileup_tag_match`` assertion of il_obj_sort stops the run at the
-       first crossing), listed in ``dv/known_failures.txt``
+     - passed
    * - ``pileup_known``, ``pileup_min_count``, ``pileup_all_quiet``,
        ``pileup_none_quiet``, ``pileup_bad_links``
      - the full-build cases on the 9 super-towers of the reduced build, with
@@ -1345,9 +1342,7 @@ written with ``--geometry reduced``.
        ``pileup_all_quiet`` and 4 in ``pileup_bad_links``, and the masked
        halo row pair on links 2, 5 and 8
      - as in the full build
-     - failed, listed in ``dv/known_failures.txt``: the bound assertion
-       ``pileup_tag_match`` of il_obj_sort stops each at t(0) + 52 of crossing
-       0, ``make test`` on commit 0780267
+     - passed
    * - ``pileup_disabled``
      - the full-build case at reduced size
      - as in the full build
@@ -1356,9 +1351,7 @@ written with ``--geometry reduced``.
      - the full-build cases at reduced size, 9 super-towers, a ``MIN_COUNT``
        of 6 in ``pileup_limits``, where the highest P is 36,846 from Nq 9
      - as in the full build
-     - failed, listed in ``dv/known_failures.txt``: with subtraction enabled
-       word 24 is 0, the jets keep their W and the bound assertion
-       ``pileup_tag_match`` fails
+     - passed
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
@@ -1926,14 +1919,14 @@ Every task ran at its CI depth (``FORMAL_DEPTH=ci``) in the formal phase of
 the CI run named under `Tests`_, with a limit of 3,600 s a task
 (``build/formal/results.tsv``).
 
-Every task also ran at the depth of the fifth column with ``make formal
-JOBS=2`` (``FORMAL_DEPTH=full``) and the same limit on commit 7c7050a. All 27
-passed in 762 s of wall time and 1,499 s of processor time.
-
-The ``ctl_commit`` tasks ``bit1291``, ``bit1307`` and ``bit1327`` probe the
-pile-up settings and were added after that run, so they have not run in CI or
-in ``make formal``. Their results with ``FORMAL_DEPTH=ci bash scripts/formal.sh
-dv/formal/ctl_commit.sby`` are given under `Commit`_.
+The 27 tasks of release 1.0 also ran at the depth of the fifth column with
+``make formal JOBS=2`` (``FORMAL_DEPTH=full``) and the same limit on commit
+7c7050a, before pile-up subtraction. All 27 passed in 762 s of wall time and
+1,499 s of processor time. ``make formal`` has not run on the pile-up RTL, so
+the last column gives that run, and ``not run`` for the three ``ctl_commit``
+tasks ``bit1291``, ``bit1307`` and ``bit1327`` that probe the pile-up settings.
+All 30 tasks passed at their CI depth in the CI run (1,680 s of wall time,
+3,682 s of processor time).
 
 A bounded task passes when no assertion fails up to its depth, an unbounded
 task is proved, and a cover task passes when every cover statement is reached.
@@ -2045,7 +2038,7 @@ task is proved, and a cover task passes when every cover statement is reached.
      - abc pdr
      - unbounded
      - unbounded
-     - not run
+     - proved
      - not run
    * - ``ctl_commit`` ``bit1307``
      - ``il_ctl_harness``
@@ -2053,7 +2046,7 @@ task is proved, and a cover task passes when every cover statement is reached.
      - abc pdr
      - unbounded
      - unbounded
-     - not run
+     - proved
      - not run
    * - ``ctl_commit`` ``bit1327``
      - ``il_ctl_harness``
@@ -2061,7 +2054,7 @@ task is proved, and a cover task passes when every cover statement is reached.
      - abc pdr
      - unbounded
      - unbounded
-     - not run
+     - proved
      - not run
    * - ``ro_order`` ``bmc``
      - ``il_ro_buf_harness``
@@ -2855,13 +2848,13 @@ in its test phase, so every row ran.
      - ``il_jet_find.sv:305``
      - lt-to-le
      - ``unit/jet_find``
-     - equivalent (eqy, 43 partitions)
+     - equivalent (eqy, 100 partitions)
    * - M18
      - jet_find
      - ``il_jet_find.sv:77``
      - lt-to-le
      - ``unit/jet_find``
-     - equivalent (eqy, 43 partitions)
+     - equivalent (eqy, 100 partitions)
    * - M19
      - esum
      - ``il_esum.sv:102``
@@ -2897,7 +2890,7 @@ in its test phase, so every row ran.
      - ``il_obj_sort_list.sv:179``
      - lt-to-le
      - ``unit/obj_sort``
-     - equivalent (eqy, 167 partitions)
+     - equivalent (eqy, 184 partitions)
    * - M25
      - ro_buf
      - ``il_ro_buf_zs.sv:164``
@@ -2972,9 +2965,7 @@ a generate condition so that the full build also takes the short-grid test of
 a beat, which is always true there. M31 resets the table enable of the
 estimator to 1. That register is loaded before every read by the timing chain,
 which reset clears, so ``M31.eqy`` takes neither it nor the chain as a match
-point and proves the estimate through them at depth 8. The results of M31 to
-M35 are those of ``scripts/mutants.py`` run on these rows alone on commit
-c035270, with ``unit/jet_find`` and ``unit/obj_sort``, not of a CI run.
+point and proves the estimate through them at depth 8.
 
 Two rows carry a waiver. M09 adds a loop pass that reads buffer 3, which
 il_lnk_rx never selects because its buffer index runs 0, 1, 2 from reset, so
@@ -3203,22 +3194,22 @@ and counts as not hit.
      - ``il_l1calo``
      - a pile-up estimate with the fallback flag set, because Nq is below
        ``PILEUP_CTRL.MIN_COUNT``
-     - not run
+     - hit
    * - ``pileup_largest_estimate``
      - ``il_l1calo``
      - an estimate (fallback flag clear) of 36,850, the largest of the full
        build, where Nq is 118 or 119 and every quiet S is 4094
-     - not run
+     - hit
    * - ``pileup_jet_dropped``
      - ``il_l1calo``
      - a crossing with subtraction enabled in its bank that reports fewer jets
        than the lesser of eight and the number found, so an entry of the
        ordered list had W ≤ P
-     - not run
+     - hit
    * - ``pileup_excluded_jet``
      - ``il_l1calo``
      - a reported jet object with the excluded flag set
-     - not run
+     - hit
 
 Verilator does not check the sequence operators ``or``, ``within`` and
 ``[->N]``, so every point is a single expression, with a state register in the
@@ -3235,7 +3226,7 @@ Results
 ~~~~~~~
 
 The figures below are those of the coverage phase of the CI run named under
-`Tests`_ (``build/coverage/report.txt``). The data came from the 137
+`Tests`_ (``build/coverage/report.txt``). The data came from the 158
 simulation tests of its test phase, every one of which passed
 (``model/regs`` and ``model/selftest`` have no coverage data). The target was
 met.
@@ -3249,9 +3240,9 @@ met.
      - Branches hit
      - Branches
    * - ctl
-     - 283 of 283
+     - 297 of 297
      - 100.0%
-     - 147 of 147
+     - 155 of 155
      - 100.0%
    * - eg_find
      - 280 of 299
@@ -3264,10 +3255,10 @@ met.
      - 47 of 49
      - 95.9%
    * - jet_find
-     - 140 of 146
-     - 95.9%
-     - 45 of 47
-     - 95.7%
+     - 295 of 302
+     - 97.7%
+     - 110 of 113
+     - 97.3%
    * - lib
      - 16 of 16
      - 100.0%
@@ -3284,14 +3275,14 @@ met.
      - 184 of 186
      - 98.9%
    * - obj_sort
-     - 248 of 254
-     - 97.6%
-     - 96 of 99
-     - 97.0%
+     - 275 of 281
+     - 97.9%
+     - 111 of 114
+     - 97.4%
    * - out_fmt
-     - 196 of 196
+     - 204 of 204
      - 100.0%
-     - 67 of 67
+     - 72 of 72
      - 100.0%
    * - ro_buf
      - 450 of 453
@@ -3299,24 +3290,24 @@ met.
      - 205 of 209
      - 98.1%
    * - twr_cal
-     - 180 of 180
+     - 179 of 179
      - 100.0%
      - 73 of 73
      - 100.0%
    * - overall
-     - 2,596 of 2,658
-     - 97.7%
-     - 1,088 of 1,105
+     - 2,799 of 2,862
+     - 97.8%
+     - 1,181 of 1,199
      - 98.5%
 
-The exclusion removed 285 lines and 89 branches of the checker modules. The
-62 lines and 17 branches not hit are listed by file and line in
+The exclusion removed 316 lines and 100 branches of the checker modules. The
+63 lines and 18 branches not hit are listed by file and line in
 ``build/coverage/missed.txt``. They lie in ``il_eg_find``, ``il_esum``,
-``il_jet_find``, ``il_ram_1p``, ``il_lnk_rx``, ``il_lnk_rx_link``, ``il_mon``,
-``il_mon_spy``, ``il_obj_sort_list``, ``il_ro_buf_load`` and
-``il_ro_buf_regs``.
+``il_jet_find``, ``il_jet_find_recip_pkg``, ``il_ram_1p``, ``il_lnk_rx``,
+``il_lnk_rx_link``, ``il_mon``, ``il_mon_spy``, ``il_obj_sort_list``,
+``il_ro_buf_load`` and ``il_ro_buf_regs``.
 
-All 31 cover points were hit. The merged data (``build/coverage/merged.dat``)
+All 35 cover points were hit. The merged data (``build/coverage/merged.dat``)
 shows each of them hit in every instance, two for the unit points and one for
 those of ``il_l1calo``. It also holds the five covers of the proof checkers
 that simulation reaches (``drop_caused``, ``event_released``,
