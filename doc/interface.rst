@@ -1644,10 +1644,12 @@ seen at the ports, and each is kept by the unit named.
        zero. A kept super-tower also loads when its held flag is set, which
        clears the sum left by the previous crossing.
    * - pile-up estimate (``il_jet_find``, ``il_obj_sort``)
-     - The quiet sum and count of a crossing load only with a beat that
-       changes them and only while subtraction is enabled for the crossing.
-       The table read, the product and the estimate load once per crossing,
-       and the estimate held for the subtraction loads only with a new one.
+     - The estimator loads only for beats of crossings with subtraction
+       enabled, and the quiet sum of a super-tower only when it or the sum
+       held is nonzero. The table read and the product load once per enabled
+       crossing. The estimates held for the subtraction load only with a
+       nonzero estimate, which a crossing with subtraction disabled never
+       sends.
    * - energy sums (``il_esum``)
      - The cos and sin factors multiply the 16 core column sums of a
        crossing, never single towers. A tower below ``SUM_THRESHOLD`` or in
