@@ -108,6 +108,7 @@ make pnr           # layout of the reduced build or of one unit (BLOCK=il_<unit>
 | the same from random start values, seeds 1 and 2 | outputs equal to the RTL in every cycle after reset | passed: 531 of 531 cycles after reset equal to the RTL in each of the four replays, six replays in 501 s | `make gate` | netlist of commit 7c7050a |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | passed: 717,950 cells, 210,811 µm² with 42 SRAM macros, worst setup slack +571.6 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 4,547 clock gates with 124,035 of 124,792 flip-flops behind one, every array above 4,096 bits in a macro, 13 min 33 s | `make synth` | commit 7c7050a |
 | full-size synthesis of the pile-up subtraction RTL, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | passed: 728,813 cells, 212,339 µm² with 42 SRAM macros, worst setup slack +615.9 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 4,627 clock gates with 125,625 of 126,416 flip-flops behind one | `make synth` | commit cc14340 |
+| reduced-build synthesis of the pile-up subtraction RTL | no negative setup slack, no `check_setup` problem | passed: 178,167 cells, 27,875.9 µm² with 4 SRAM macros, worst setup slack +595.1 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone | `make synth BLOCK=reduced` | commit cc14340 |
 | layout of every unit from its `make synth` netlist, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | all ten units passed, see Layout below | `make pnr BLOCK=il_<unit>` | see Layout below |
 | proofs at their full depths (`FORMAL_DEPTH=full`) | every task passes at its stated depth | 27 of 27 passed, two at once, 762 s wall, 1,499 s of processor time | `make formal` | commit 7c7050a |
 | reduced-build synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack, no `check_setup` problem | passed: 169,143 cells, 26,600.7 µm² with 4 SRAM macros, worst setup slack +669.8 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 3 min 20 s | `make synth BLOCK=reduced` | commit 7c7050a |
@@ -179,12 +180,12 @@ untested or weak, with its reason. Failing tests are listed in
   does not fit the 54 cycles. Such a jet carries the excluded flag (bit 26 of
   its word), and the specification (Pile-up subtraction) states the effect.
 - The sign-off runs have not been made on the pile-up subtraction RTL. `make
-  power`, `make gate`, `make formal` at full depth, `make readout-full`,
-  `make synth BLOCK=reduced`, the two-core CI and the layouts of the changed
-  units (il_jet_find, il_obj_sort, il_out_fmt, il_ctl and il_twr_cal) are
-  those of release 1.0 in Measured results. Only `make synth` of the full build
-  and of the changed units alone has been run on the new RTL (Measured results
-  and `syn/README.rst`). The three `ctl_commit` proof tasks of
+  power`, `make gate`, `make formal` at full depth, `make readout-full`, the
+  two-core CI and the layouts of the changed units (il_jet_find, il_obj_sort,
+  il_out_fmt, il_ctl and il_twr_cal) are those of release 1.0 in Measured
+  results. Only `make synth` of the full and reduced builds and of the changed
+  units alone has been run on the new RTL (Measured results and
+  `syn/README.rst`). The three `ctl_commit` proof tasks of
   the pile-up settings have run at their CI depth only.
 - The pile-up estimator of il_jet_find forms the super-tower sums of the whole
   grid, and its held towers, apart from those of the jet window, which keeps
