@@ -10,6 +10,7 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
 
 set result [open $::env(WORK_HOME)/check.txt w]
+puts $result [format "period %.1f" [get_property [get_clocks clk] period]]
 
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup max hold min} {

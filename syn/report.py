@@ -76,7 +76,7 @@ def synth(out, top):
         raise Broken(f"{out / 'stat.json'} has no module {top}")
     design = stat.get("design", modules[top])
     units = [name for name in modules if name != top] or [top]
-    timing = read_keyed(out / "timing.txt", ["check_setup", "reset_only", "setup", "hold", "ports"]
+    timing = read_keyed(out / "timing.txt", ["period", "check_setup", "setup", "hold", "ports"]
                         + [f"unit {name.rsplit('.', 1)[-1]}" for name in units])
     gated = gated_flops(out / "netlist.v")
 
@@ -97,15 +97,17 @@ def synth(out, top):
     setup, _ = slack(timing["setup"], "setup")
     hold, hold_end = slack(timing["hold"], "hold")
     ports, ports_end = slack(timing["ports"], "ports")
-    if not timing["check_setup"].isdigit() or not timing["reset_only"].isdigit():
-        raise Broken(f"{out / 'timing.txt'}: cannot parse the check_setup counts")
+    if not timing["check_setup"].isdigit():
+        raise Broken(f"{out / 'timing.txt'}: cannot parse the check_setup count")
+    if not re.fullmatch(r"\d+(\.\d+)?", timing["period"]):
+        raise Broken(f"{out / 'timing.txt'}: cannot parse the clock period")
     problems = int(timing["check_setup"])
-    lines = [f"synthesis of {top}, asap7 RVT slow corner, 2780 ps, before placement", "",
+    lines = [f"synthesis of {top}, asap7 RVT slow corner, {float(timing['period']):.0f} ps, before placement", "",
              f"{'unit':<12} {'cells':>8} {'area_um2':>10} {'flops':>7} {'gates':>6} {'gated':>7} "
              f"{'macros':>6} {'slack_ps':>8}  worst end point", *rows, "",
              f"worst path to an output: {ports:.1f} ps at {ports_end}",
              f"worst hold slack, ideal clock before hold repair: {hold:.1f} ps at {hold_end}",
-             f"check_setup problems: {problems}, end points fed by rst alone: {timing['reset_only']}"]
+             f"check_setup problems: {problems}"]
     failures = []
     if setup < 0:
         failures.append(f"setup slack {setup:.1f} ps")
@@ -159,7 +161,7 @@ def power(out):
 
 
 def layout(work, block):
-    check = read_keyed(work / "check.txt", ["setup WC", "setup BC", "hold WC", "hold BC", "nets", "unrouted",
+    check = read_keyed(work / "check.txt", ["period", "setup WC", "setup BC", "hold WC", "hold BC", "nets", "unrouted",
                                             "cells", "area", "core"])
     try:
         figures = {key: float(value) for key, value in check.items()}
@@ -175,7 +177,7 @@ def layout(work, block):
         raise Broken(f"{work / 'time.txt'} gives no wall time or peak memory of a flow run")
 
     routed = figures["nets"] - figures["unrouted"]
-    lines = [f"layout of {block}, asap7, WC and BC corners, 2780 ps",
+    lines = [f"layout of {block}, asap7, WC and BC corners, {figures['period']:.0f} ps",
              f"cells {figures['cells']:.0f}, cell area {figures['area']:.1f} um2, "
              f"utilization {100 * figures['area'] / figures['core']:.1f}% of the core",
              f"nets routed {routed:.0f} of {figures['nets']:.0f}, router DRC violations {drc}",

@@ -8,11 +8,15 @@ read_verilog $out/netlist.v
 link_design $::env(SYN_TOP)
 read_sdc [file dirname [file normalize [info script]]]/constraints.sdc
 
-# The reset net is left unbuffered by synthesis and is buffered in layout, so
-# its paths are timed only there.
-set_false_path -from [get_ports rst]
+# Synthesis buffers rst inside each unit but puts no wire on it, and the net
+# from the pin to the units crosses the die. Before placement every path from
+# rst is given 300 ps of the cycle for that net, a budget that only a layout
+# of the whole chip could check.
+set reset_wire 300
+set_input_delay -clock clk -max [expr {$board_max + $reset_wire}] [get_ports rst]
 
 set result [open $out/timing.txt w]
+puts $result [format "period %.1f" [get_property [get_clocks clk] period]]
 
 proc worst {args} {
   set ends [find_timing_paths {*}$args -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
@@ -23,44 +27,13 @@ proc worst {args} {
   return [format "%.1f %s" [expr {[$end slack] * 1e12}] [get_full_name [$end pin]]]
 }
 
-# Because of the false path above, an end point fed by rst alone has no
-# constraint here. It is timed with the buffered reset net in layout, so it is
-# counted apart from the other check_setup lines.
-proc reset_only {name} {
-  set pins [get_pins -quiet $name]
-  if {[llength $pins] != 1} {
-    return 0
-  }
-  set starts [get_fanin -to $pins -startpoints_only -flat]
-  foreach start $starts {
-    if {[get_full_name $start] ne "rst"} {
-      return 0
-    }
-  }
-  return [expr {[llength $starts] > 0}]
-}
-
-with_output_to_variable others {check_setup -verbose -no_input_delay -no_output_delay \
-  -multiple_clock -no_clock -loops -generated_clocks}
-with_output_to_variable unconstrained {check_setup -verbose -unconstrained_endpoints}
-set checks [open $out/timing_checks.txt w]
-puts $checks [string trim "$others\n$unconstrained"]
-close $checks
-set problems [llength [regexp -all -inline -line {^.*\S.*$} $others]]
-set reset_ends 0
-foreach line [split $unconstrained "\n"] {
-  set name [string trim $line]
-  if {$name eq "" || [string match Warning* $name]} {
-    continue
-  }
-  if {[reset_only $name]} {
-    incr reset_ends
-  } else {
-    incr problems
-  }
-}
+with_output_to_variable checks {check_setup -verbose -no_input_delay -no_output_delay \
+  -multiple_clock -no_clock -unconstrained_endpoints -loops -generated_clocks}
+set file [open $out/timing_checks.txt w]
+puts $file [string trim $checks]
+close $file
+set problems [llength [regexp -all -inline -line {^.*\S.*$} $checks]]
 puts $result "check_setup $problems"
-puts $result "reset_only $reset_ends"
 
 puts $result "setup [worst -path_delay max]"
 puts $result "hold [worst -path_delay min]"

@@ -92,7 +92,7 @@ for lib in "$dff_lib" "${macro_libs[@]}"; do
 done
 
 export SYN_TOP=$top SYN_MODE=$mode SYN_OUT=$out SYN_FILELIST=$filelist SYN_SLANG_ARGS=$slang_args \
-  SYN_PERIOD=2780 SYN_DFF_LIB=$dff_lib SYN_STD_LIBS="${std_libs[*]}" SYN_MACRO_LIBS="${macro_libs[*]}"
+  SYN_PERIOD=2777 SYN_DFF_LIB=$dff_lib SYN_STD_LIBS="${std_libs[*]}" SYN_MACRO_LIBS="${macro_libs[*]}"
 
 echo "synth: $block (top $top, ${params:-default parameters}), logs in $out"
 start=$(date +%s)
