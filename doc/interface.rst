@@ -256,9 +256,11 @@ Latency
 
 The reference point of crossing N is t(N), phase 0 of its slot. The output
 frame of crossing N starts at exactly t(N) + 54, on all four object links, and
-its header carries the crossing number (N + 6) mod 4096, computed from N. A slot
-that carries no crossing produces no output frame. The budget below gives the
-cycle, after t(N), at which each unit delivers its last result for crossing N.
+its header carries the crossing number (N + 6) mod 4096, computed from N. At
+skew 0 each object word leaves 54 cycles after the input word in the same frame
+position, and the skew of a link does not move the output. A slot that carries
+no crossing produces no output frame. The budget below gives the cycle, after
+t(N), at which each unit delivers its last result for crossing N.
 Only the last row is a port-level requirement.
 
 .. list-table::
@@ -288,7 +290,8 @@ Link frame
 
 Each input link carries one frame per crossing, nine consecutive words with
 ``link_valid`` high: a header word with ``link_sof`` high, then eight payload
-words with ``link_sof`` low. Between frames ``link_valid`` may be low.
+words with ``link_sof`` low. Between frames ``link_valid`` may be low. A header
+is a word with ``link_sof`` and ``link_valid`` both high.
 
 .. list-table:: Header word
    :header-rows: 1
@@ -361,10 +364,10 @@ Link alignment and status
 
 Every link is down after reset and after a restart. A link that is down aligns
 at a crossing-zero: if, in the slot of the crossing-zero, its header arrives
-with ``link_sof`` high at t + s with s from 0 to 8, the nine words are
-consecutive with ``link_valid`` high, the header crossing number is 0 and the
-CRC is correct, the link is aligned with skew s from that crossing on, and that
-crossing is good. The first header with ``link_sof`` high in that slot decides.
+at t + s with s from 0 to 8, the nine words are consecutive with
+``link_valid`` high, the header crossing number is 0 and the CRC is correct,
+the link is aligned with skew s from that crossing on, and that crossing is
+good. The first header in that slot decides.
 Otherwise it stays down, with status down for that crossing, until the next
 crossing-zero.
 
@@ -372,15 +375,15 @@ An aligned link with skew s expects the frame of crossing N with its header at
 t(N) + s and its payload words at t(N) + s + w. The frame of crossing N is
 broken when ``link_sof`` or ``link_valid`` is low in its header cycle, when
 ``link_valid`` is low in one of its payload cycles, or when ``link_sof`` is high
-in one of its payload cycles. A header with ``link_sof`` high at any other phase
-(a frame early or late) breaks the frame of the crossing whose expected frame
-window contains that cycle, and when it falls between frames it breaks the
-frame of the next crossing. A broken frame takes the link down: that crossing
-and every later crossing report the link down until it aligns again. A
-crossing-zero does not change the skew of a link that is aligned. When the
-frame of the crossing-zero's own crossing is broken, the link is down from that
-crossing and does not align in that slot. A link taken down by the frame of the
-crossing before may align on the first header of the slot.
+in one of its payload cycles. A header at any other phase (a frame early or
+late) breaks the frame of the crossing whose expected frame window contains that
+cycle, and when it falls between frames it breaks the frame of the next
+crossing. A broken frame takes the link down: that crossing and every later
+crossing report the link down until it aligns again. A crossing-zero does not
+change the skew of a link that is aligned. When the frame of the crossing-zero's
+own crossing is broken, the link is down from that crossing and does not align
+in that slot. A link taken down by the frame of the crossing before may align on
+the first header of the slot.
 
 The status of link L for crossing N is decided by its own frame, in this order
 of precedence:
@@ -1110,20 +1113,21 @@ one of the cycles c − 3 to c.
 APB4 slave
 ~~~~~~~~~~
 
-Every control and shadow register access completes in its first access-phase
-cycle: ``pready`` is high in the access phase (``psel`` and ``penable`` high)
-unless ``rst`` is high in that cycle. Accesses to the readout and monitoring
-ranges take at least one wait state and at most seven. An access held in its
-access phase through a reset is taken as one whose setup phase is the first
-cycle after the reset. A control or shadow register access then completes in
-the second cycle after the reset, with ``pready`` high there, an access to the
-readout or monitoring range completes one to seven wait states later, and a
-write acts on the reset values. ``pslverr`` and ``prdata``
-are valid in the cycle in which ``pready`` is high and are 0 otherwise, except
-in a cycle in which ``rst`` is high, where they are undefined. A read
-returns the value the register holds in the cycle of the completing access
-phase, except that in the readout and monitoring ranges a read completing in
-the cycle of a change may return the old or the new value. ``pprot`` is ignored.
+Every access outside the readout and monitoring ranges, to a register or to an
+unmapped address, completes in its first access-phase cycle: ``pready`` is high
+in the access phase (``psel`` and ``penable`` high) unless ``rst`` is high in
+that cycle. Accesses to the readout and monitoring ranges take at least one wait
+state and at most seven. An access held in its access phase through a reset is
+taken as one whose setup phase is the first cycle after the reset. An access
+outside those ranges then completes in the second cycle after the reset, with
+``pready`` high there, an access to the readout or monitoring range completes
+one to seven wait states later, and a write acts on the reset values.
+``pslverr`` and ``prdata`` are valid in the cycle in which ``pready`` is high
+and are 0 otherwise, except in the first cycle in which ``rst`` is high, where
+they are undefined. A read returns the value the register holds in the cycle of
+the completing access phase, except that in the readout and monitoring ranges a
+read completing in the cycle of a change may return the old or the new value.
+``pprot`` is ignored.
 
 Readout
 -------
@@ -1150,9 +1154,9 @@ a dropped one.
 
 The derandomizer holds ``4 * DERAND_EVENTS`` crossings (64). Its occupancy is
 the number of crossings of the events it holds, where an event with a window
-error counts as one. An event is held from the cycle after its accept is
-sampled until the cycle after its last beat is transferred. An accept sampled
-at t(s) whose event does not fit beside the occupancy of cycle t(s) is
+error counts as one. An event is held in every cycle from the one after its
+accept is sampled to the one in which its last beat is transferred. An accept
+sampled at t(s) whose event does not fit beside the occupancy of cycle t(s) is
 dropped: it is counted in ``RO_DROP_COUNT``, raises
 ``IRQ_STATUS.DERAND_OVERFLOW``, and the next event sent has its dropped flag
 set. A dropped accept counts only as a drop, also when its window is in
@@ -1399,16 +1403,18 @@ trigger:
        error or crossing mismatch, after arming
 
 When slot k + 15 has been recorded, ``ARMED`` clears, ``DONE`` is set and
-``IRQ_STATUS.SPY_DONE`` is set. A word of port cycle c is recorded in one
-cycle from c to c + 9, and these three change in one cycle from d to d + 9,
-where d is the port cycle of the last word of slot k + 15. Writing ``SPY_CTRL`` with bit 0 clear disarms
-the buffer and ends a capture in progress without ``DONE``. A write with bit 0
-set during a capture starts over with the new settings, and a write whose
-byte 0 is not written neither arms nor disarms the buffer. While the slot is
-stopped or waiting no slot is recorded, and a capture that meets a stop goes
-on with the slots after the next start, so slot k + q is the q-th slot to
-start after slot k. ``SPY_DATA`` reads the recorded words
-at any time, and words not yet recorded read what the buffer held before.
+``IRQ_STATUS.SPY_DONE`` is set. A word of port cycle c is recorded in one cycle
+from c to c + 9, and these three change in one cycle from d to d + 9, where d is
+the port cycle of the last word of slot k + 15. Writing ``SPY_CTRL`` with bit 0
+clear disarms the buffer and ends a capture in progress without ``DONE``. A
+write with bit 0 set during a capture starts over with the new settings, and a
+write whose byte 0 is not written neither arms nor disarms the buffer. A write
+of byte 1 alone changes B for a capture in progress from the word of the cycle
+in which it completes. While the slot is stopped or waiting no slot is recorded,
+and a capture that meets a stop goes on with the slots after the next start, so
+slot k + q is the q-th slot to start after slot k. ``SPY_DATA`` reads the
+recorded words at any time, and words not yet recorded read what the buffer held
+before.
 
 Pattern injection
 ~~~~~~~~~~~~~~~~~
@@ -1527,9 +1533,10 @@ the last injected crossing N. Reads of ``PATTERN`` are always allowed.
 In the reduced build the link registers, ``INJECT_SELECT`` bits and
 ``PATTERN`` words exist for links 0 to ``LINKS`` − 1 (8) only, and the
 addresses of the others are unmapped. ``INJECT_SELECT[1]`` stays mapped and
-reads 0 there, and so do the ``HOT_MAP`` words past the core towers. ``SPY_DATA`` and ``PATTERN`` are read
-with at least two wait states. ``SPY_CTRL`` bit 0 reads 1 while armed, so the
-register reads back as written until the capture ends.
+reads 0 there, and so do the ``HOT_MAP`` words past the core towers.
+``SPY_DATA`` and ``PATTERN`` are read with at least two wait states (one when
+the read was held through a reset). ``SPY_CTRL`` bit 0 reads 1 while armed, so
+the register reads back as written until the capture ends.
 
 .. list-table:: Monitoring requests that meet
    :header-rows: 1

@@ -168,11 +168,10 @@ the start, so its commit waits for a resync.
 
 Each link is checked against its own frame window once it is aligned, with the
 status precedence of the specification (masked, down, CRC error, crossing
-mismatch, good). A down link aligns at a crossing-zero on the first header with
-``link_sof`` in the nine cycles of that slot, when the nine words are
-consecutive, the crossing number is 0 and the CRC matches. The physics is exact
-integer arithmetic on NumPy arrays and is cached per distinct input, so empty
-crossings cost nothing.
+mismatch, good). A down link aligns at a crossing-zero on the first header in
+the nine cycles of that slot, when the nine words are consecutive, the crossing
+number is 0 and the CRC matches. The physics is exact integer arithmetic on
+NumPy arrays and is cached per distinct input, so empty crossings cost nothing.
 
 Register reads are checked only where the specification pins the value down.
 The model records, for every event, the cycles in which a register could still
@@ -251,15 +250,15 @@ ordered against a write by its release at t(N) + 20. A spy word
 of port cycle c is recorded in c to c + 9, and ``SPY_STATUS``, ``SPY_CTRL``
 and ``IRQ_STATUS.SPY_DONE`` change in the nine cycles after the last word.
 
-Accesses to the monitoring range take at least one wait state, and
-``SPY_DATA`` and ``PATTERN`` at least two, and every one at most seven. A read is pinned down when its
-register holds one value over every cycle in which it can complete, and is
-written as ``x`` otherwise. A write takes effect somewhere in the cycles after
-those in which it can complete. A keyed write is placed in the cycle in which
-it completes, ahead of a change of the unit in that cycle, because a clear and
-a step requested in one cycle leave the step counted. A blocking access counts
-from its first possible completion, because the testbench waits for it before
-the next command.
+Accesses to the monitoring range are placed after one to seven wait states, and
+those to ``SPY_DATA`` and ``PATTERN`` after two to seven. A read is pinned down
+when its register holds one value over every cycle in which it can complete, and
+is written as ``x`` otherwise. A write takes effect somewhere in the cycles
+after those in which it can complete. A keyed write is placed in the cycle in
+which it completes, ahead of a change of the unit in that cycle, because a clear
+and a step requested in one cycle leave the step counted. A blocking access
+counts from its first possible completion, because the testbench waits for it
+before the next command.
 
 The generator stops with an error where the order of two events is not
 pinned down and matters:
@@ -478,7 +477,7 @@ Where the specification leaves a choice, the model takes the reading below.
    * - slot index after a restart
      - the first slot after the new crossing-zero follows the last drain slot
    * - alignment with several headers in the slot
-     - the first header decides, a stray word without ``link_sof`` before it
+     - the first header decides, a stray word before it that is not a header
        is ignored, and ``il_lnk_rx`` takes the same reading
    * - aligned link whose frame of a crossing-zero is broken
      - down from that crossing, it does not realign on the same
@@ -551,6 +550,10 @@ reads of ``RO_OCCUPANCY`` and ``RO_THROTTLE_COUNT`` without ready pulses.
 An unkeyed monitoring write is still placed from the cycle after its earliest
 completion, so a step of the unit in that cycle is taken as coming before it
 and the read that follows is left open between both orders.
+A ``SPY_DATA`` or ``PATTERN`` access held through a reset is placed after at
+least two wait states, where the specification allows one for a read. A
+``SPY_CTRL`` write without byte 0 while the buffer is armed stops the
+generator, so a change of B during a capture is not modelled.
 ``--stim`` does not read the ``force_flags`` and ``irq`` lines, so a
 hand-written stimulus cannot use them.
 

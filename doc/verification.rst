@@ -3483,7 +3483,11 @@ Simulation limits
    * - Monitoring reads
      - Interrupt and monitoring behaviour is checked only through the reads
        and ``irq`` lines that a case contains, and the monitoring cases rely
-       on the limit of seven wait states on a monitoring access.
+       on the limit of seven wait states on a monitoring access. No case
+       reads ``SPY_DATA`` or ``PATTERN`` held through a reset, for which the
+       testbench expects two to seven wait states where the specification
+       allows one. No test writes byte 1 of ``SPY_CTRL`` alone during a
+       capture, and the model stops the generator at such a write.
    * - Counter saturation
      - In simulation a counter reaches 0xFFFFFFFF only for
        ``LINK_CRC_COUNT[0]`` in ``unit/mon`` and ``COMMIT_COUNT`` in
