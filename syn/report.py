@@ -76,7 +76,7 @@ def synth(out, top):
         raise Broken(f"{out / 'stat.json'} has no module {top}")
     design = stat.get("design", modules[top])
     units = [name for name in modules if name != top] or [top]
-    timing = read_keyed(out / "timing.txt", ["period", "check_setup", "setup", "hold", "ports"]
+    timing = read_keyed(out / "timing.txt", ["period", "check_setup", "setup", "hold", "ports", "reset_registers", "reset_outputs"]
                         + [f"unit {name.rsplit('.', 1)[-1]}" for name in units])
     gated = gated_flops(out / "netlist.v")
 
@@ -97,6 +97,10 @@ def synth(out, top):
     setup, _ = slack(timing["setup"], "setup")
     hold, hold_end = slack(timing["hold"], "hold")
     ports, ports_end = slack(timing["ports"], "ports")
+    if timing["reset_registers"] == "none":
+        raise Broken(f"{out / 'timing.txt'}: no timed path from rst to a register")
+    reset = [slack(timing[key], key) if timing[key] != "none" else None
+             for key in ("reset_registers", "reset_outputs")]
     if not timing["check_setup"].isdigit():
         raise Broken(f"{out / 'timing.txt'}: cannot parse the check_setup count")
     if not re.fullmatch(r"\d+(\.\d+)?", timing["period"]):
@@ -107,6 +111,8 @@ def synth(out, top):
              f"{'macros':>6} {'slack_ps':>8}  worst end point", *rows, "",
              f"worst path to an output: {ports:.1f} ps at {ports_end}",
              f"worst hold slack, ideal clock before hold repair: {hold:.1f} ps at {hold_end}",
+             f"worst setup slack from rst: {reset[0][0]:.1f} ps to a register ({reset[0][1]}), "
+             + (f"{reset[1][0]:.1f} ps to an output ({reset[1][1]})" if reset[1] else "no path to an output"),
              f"check_setup problems: {problems}"]
     failures = []
     if setup < 0:

@@ -8,20 +8,16 @@ read_verilog $out/netlist.v
 link_design $::env(SYN_TOP)
 read_sdc [file dirname [file normalize [info script]]]/constraints.sdc
 
-# Synthesis buffers rst inside each unit but puts no wire on it, and the net
-# from the pin to the units crosses the die. Before placement every path from
-# rst is given 300 ps of the cycle for that net, a budget that only a layout
-# of the whole chip could check.
-set reset_wire 300
-set_input_delay -clock clk -max [expr {$board_max + $reset_wire}] [get_ports rst]
-
+# rst is timed like every other input. Synthesis buffers it inside each unit
+# without wires, and no run times the net from the pin to the units, so the
+# slack left on its paths is reported apart as the time that net may take.
 set result [open $out/timing.txt w]
 puts $result [format "period %.1f" [get_property [get_clocks clk] period]]
 
 proc worst {args} {
   set ends [find_timing_paths {*}$args -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
   if {[llength $ends] == 0} {
-    error "no timed path $args"
+    return none
   }
   set end [lindex $ends 0]
   return [format "%.1f %s" [expr {[$end slack] * 1e12}] [get_full_name [$end pin]]]
@@ -38,6 +34,8 @@ puts $result "check_setup $problems"
 puts $result "setup [worst -path_delay max]"
 puts $result "hold [worst -path_delay min]"
 puts $result "ports [worst -path_delay max -to [all_outputs]]"
+puts $result "reset_registers [worst -path_delay max -from [get_ports rst] -to [all_registers -data_pins]]"
+puts $result "reset_outputs [worst -path_delay max -from [get_ports rst] -to [all_outputs]]"
 
 # per unit, by the unit that holds the end point
 if {$::env(SYN_MODE) eq "chip"} {
