@@ -476,12 +476,12 @@ most memory, can be run one after the other.
 
 A block passes when every signal net is routed, the router reports no DRC
 violation, and neither setup nor hold slack is negative at the slow (WC) or
-the fast (BC) corner at 2780 ps. The flow repairs hold after the clock tree
+the fast (BC) corner at 2777 ps. The flow repairs hold after the clock tree
 and again after global routing, with both corners loaded. In a unit's layout
-the port delays of ``syn/constraints.sdc`` count from the clock at one of the
-unit's registers, because the other end of a unit port is a register on the
-same clock tree, and the minimum delays are those of a neighbouring
-flip-flop. The flow, the checks and the figures are described in
+a port of the chip has the board's delays at the clock input. The delays of a
+port between units count from the clock at one of the unit's registers,
+because the other end is a register on the same clock tree, and their minimums
+are those of a neighbouring flip-flop. The flow, the checks and the figures are described in
 ``syn/README.rst``.
 
 Continuous integration
