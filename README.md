@@ -10,11 +10,13 @@ AXI4-Stream. The chip is configured over APB4 and timed by a 4-bit
 fast-command port. The specification is `doc/interface.rst`.
 
 Release 1.0 is the chip without pile-up subtraction. Its sign-off runs
-(Measured results) were made on commit 7c7050a, and each unit layout names the
-commit it was taken on. Pile-up subtraction has been added since, in il_jet_find,
-il_obj_sort, il_out_fmt and il_ctl, with the masked link flags carried by
-il_twr_cal. The sign-off runs of release 1.0 have not been made again on it
-(see Known issues).
+(Measured results) were made on commit 7c7050a. Pile-up subtraction has been
+added since, in il_jet_find, il_obj_sort, il_out_fmt and il_ctl, with the
+masked link flags carried by il_twr_cal. On that RTL the chip ports of each
+unit layout are timed at the board's delays and the clock is 2777 ps. `make
+synth`, the CI and the layouts of 8 of the ten units (Layout) have
+been run again on it. The other sign-off runs of release 1.0 have not (see
+Known issues).
 
 ```
  36 links ─► lnk_rx ─┬─► twr_cal ─┬─► eg_find ──┬─► obj_sort ─► out_fmt ─► 4 object links
@@ -89,7 +91,7 @@ make pnr           # layout of the reduced build or of one unit (BLOCK=il_<unit>
 | object frames bit-exact with the model, generated physics traffic | 2,000 crossings | 2,001 of 2,001 crossings exact | `make test TESTS=top/physics` | CI run of commit 7c7050a |
 | latency from t(N) to the output header | exactly 54 cycles | 54, minimum and maximum over 2,001 frames | `make test TESTS=top/physics` | CI run of commit 7c7050a |
 | object frames bit-exact with the model, physics traffic on a uniform pile-up background at two levels, subtraction enabled | 2,000 crossings | 2,001 of 2,001 crossings exact, latency 54 and output crossing number input + 6 on all 2,001 frames, Nq 32 to 136, P 36 to 205, 23 crossings on the fallback | `make test TESTS=top/physics_pileup` | CI run of commit cc14340 |
-| the CI of the pile-up subtraction RTL on 8 cores, fresh clone, empty `HOME` | 30 minutes | 1,708 s (28.5 minutes), passed, 160 tests with none failing, 30 proofs at their CI depths, 35 mutants (27 killed, 7 proved equivalent by eqy, M09 waived), coverage 97.8% of lines, 98.5% of branches, 35 of 35 cover points, 13,099 s of processor time | `.ci/run` (`make ci`) | commit cc14340 |
+| the CI of the pile-up subtraction RTL on 8 cores, fresh clone, empty `HOME` | 30 minutes | 1,338 s (22.3 minutes), passed, 160 tests with none failing, 30 proofs at their CI depths, 35 mutants (27 killed, 7 proved equivalent by eqy, M09 waived), coverage 97.8% of lines, 98.5% of branches, 35 of 35 cover points, 7,223 s of processor time, beside two unit layouts | `.ci/run` (`make ci`) | commit c372cf1 |
 | output crossing number | input + 6 mod 4096 | 2,001 of 2,001 in physics, 4,167 of 4,167 across the 4095 to 0 wrap | `make test TESTS="top/physics top/wrap"` | CI run of commit 7c7050a |
 | readout at one Poisson accept per 40 crossings, at least three apart, W 1 to 3, physics occupancy, random backpressure | 100,000 crossings, no record lost or duplicated, every record as the model | 2,498 of 2,498 events and 4,763 records exact, none lost, duplicated or dropped, 100,001 object frames exact | `make readout-full` | commit 7c7050a |
 | throttle in that run | under 1% of crossings | 0 of 100,007 slots (0.000%) | `make readout-full` | commit 7c7050a |
@@ -106,65 +108,80 @@ make pnr           # layout of the reduced build or of one unit (BLOCK=il_<unit>
 | power at 5% non-quiet towers over power at full occupancy, slow corner, 200-crossing gate-level runs | at most 40% | 39.0% (17.805 mW over 45.646 mW), 1,800 cycles of each test equal to the RTL, 42 SRAM macros take 6.85 and 7.61 mW (5.41 mW leakage in both), 2,666 s | `make power` | netlist of commit 7c7050a |
 | netlist from X in Icarus, `smoke` replayed against the RTL, 8-cycle and 1-cycle reset | every control output known after reset, one top-level test passed | passed: 531 of 531 cycles after reset equal to the RTL in both, no unknown control output and no unknown data under its valid | `make gate` | netlist of commit 7c7050a |
 | the same from random start values, seeds 1 and 2 | outputs equal to the RTL in every cycle after reset | passed: 531 of 531 cycles after reset equal to the RTL in each of the four replays, six replays in 501 s | `make gate` | netlist of commit 7c7050a |
-| full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | passed: 717,950 cells, 210,811 µm² with 42 SRAM macros, worst setup slack +571.6 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 4,547 clock gates with 124,035 of 124,792 flip-flops behind one, every array above 4,096 bits in a macro, 13 min 33 s | `make synth` | commit 7c7050a |
-| full-size synthesis of the pile-up subtraction RTL, ASAP7 RVT slow corner, before placement | no negative setup slack at 2.78 ns | passed: 728,813 cells, 212,339 µm² with 42 SRAM macros, worst setup slack +615.9 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 4,627 clock gates with 125,625 of 126,416 flip-flops behind one | `make synth` | commit cc14340 |
-| reduced-build synthesis of the pile-up subtraction RTL | no negative setup slack, no `check_setup` problem | passed: 178,167 cells, 27,875.9 µm² with 4 SRAM macros, worst setup slack +595.1 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone | `make synth BLOCK=reduced` | commit cc14340 |
-| layout of every unit from its `make synth` netlist, ASAP7, WC and BC corners, 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack | all ten units passed, see Layout below | `make pnr BLOCK=il_<unit>` | see Layout below |
+| full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 360 MHz (2777 ps), no `check_setup` problem | passed: 728,813 cells, 212,339 µm² with 42 SRAM macros, worst setup slack +249.3 ps (`rst` to `pready`), +763.4 ps from `rst` to a register, +612.9 ps in the worst unit (il_out_fmt), no `check_setup` problem, 4,627 clock gates with 125,625 of 126,416 flip-flops behind one, every array above 4,096 bits in a macro, 1,413 s of Yosys | `make synth` | commit 24f0e1d |
+| layout of every unit from its `make synth` netlist, ASAP7, WC and BC corners, 2777 ps, chip ports at the board's delays | every net routed, no router DRC violation, no negative setup or hold slack | 8 of 10 units laid out and passed (il_ctl, il_esum, il_ro_buf, il_out_fmt, il_jet_find, il_obj_sort, il_lnk_rx, il_mon), the other 2 not laid out with these constraints, see Layout below | `make pnr BLOCK=il_<unit>` | commit c0399a0 |
 | proofs at their full depths (`FORMAL_DEPTH=full`) | every task passes at its stated depth | 27 of 27 passed, two at once, 762 s wall, 1,499 s of processor time | `make formal` | commit 7c7050a |
-| reduced-build synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack, no `check_setup` problem | passed: 169,143 cells, 26,600.7 µm² with 4 SRAM macros, worst setup slack +669.8 ps (il_out_fmt), no `check_setup` problem and one end point fed by `rst` alone, 3 min 20 s | `make synth BLOCK=reduced` | commit 7c7050a |
+| reduced-build synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack, no `check_setup` problem | passed: 178,167 cells, 27,875.9 µm² with 4 SRAM macros, worst setup slack +241.9 ps (`rst` to `pready`), +592.1 ps in the worst unit (il_out_fmt), no `check_setup` problem, 305 s of Yosys | `make synth BLOCK=reduced` | commit 24f0e1d |
 
-Per unit, the `make synth` run of commit 7c7050a gave the figures below. The flip-flops include the
-configuration banks in il_ctl and the link buffers in il_lnk_rx.
+Per unit, the `make synth` run of commit 24f0e1d gave the figures below. The flip-flops include the
+configuration banks in il_ctl and the link buffers in il_lnk_rx. The worst
+slack of a unit includes the paths from `rst` to its registers.
 
 | Unit | Cells | Area (µm²) | Flip-flops | Clock gates | Flip-flops behind a gate | Worst slack (ps) |
 |---|---|---|---|---|---|---|
-| il_lnk_rx | 92,224 | 19,074 | 35,196 | 1,273 | 34,754 | +1,396.3 |
-| il_twr_cal | 219,678 | 26,608 | 13,283 | 327 | 13,269 | +1,376.1 |
-| il_eg_find | 39,980 | 5,521 | 5,582 | 271 | 5,570 | +1,791.6 |
-| il_jet_find | 19,857 | 2,897 | 2,645 | 160 | 2,638 | +1,667.2 |
-| il_esum | 21,451 | 2,514 | 746 | 15 | 738 | +1,309.4 |
-| il_obj_sort | 43,929 | 5,561 | 4,649 | 176 | 4,584 | +1,577.1 |
-| il_out_fmt | 22,866 | 3,778 | 5,241 | 188 | 5,208 | +571.6 |
-| il_ro_buf | 134,418 | 125,122 | 34,008 | 467 | 33,913 | +1,260.8 |
-| il_mon | 113,647 | 17,656 | 19,303 | 1,588 | 19,251 | +921.4 |
-| il_ctl | 9,900 | 2,080 | 4,139 | 82 | 4,110 | +974.9 |
+| il_lnk_rx | 92,801 | 19,084 | 35,196 | 1,273 | 34,754 | +1,210.1 |
+| il_twr_cal | 218,279 | 26,447 | 13,319 | 328 | 13,305 | +1,237.1 |
+| il_eg_find | 40,538 | 5,547 | 5,579 | 271 | 5,567 | +1,238.2 |
+| il_jet_find | 29,793 | 4,266 | 3,634 | 221 | 3,587 | +1,284.5 |
+| il_esum | 20,359 | 2,398 | 746 | 15 | 738 | +1,271.0 |
+| il_obj_sort | 45,091 | 5,758 | 4,942 | 186 | 4,875 | +1,222.9 |
+| il_out_fmt | 24,193 | 3,978 | 5,439 | 194 | 5,414 | +612.9 |
+| il_ro_buf | 134,145 | 125,092 | 34,008 | 467 | 33,913 | +1,244.2 |
+| il_mon | 113,647 | 17,656 | 19,303 | 1,588 | 19,251 | +763.4 |
+| il_ctl | 9,967 | 2,114 | 4,250 | 84 | 4,221 | +922.5 |
 
 The il_ro_buf area contains its 38 SRAM macros and the il_mon area its 4. The
-worst path at the ports has +1,530.0 ps. The end point fed by `rst` alone is `pre_reload` of
-`il_ro_buf_accept`, whose paths from `rst` are left to layout.
+worst path to an output is `rst` to `pready` with +249.3 ps, which is the time
+left for the chip-level reset net from the pin to il_ctl. The worst of il_mon
+is `rst` to a register, with +763.4 ps left for that net.
 
 ### Layout
 
 Each unit is laid out alone by `make pnr BLOCK=il_<unit>` from the netlist of
 its own `make synth` at the size given, with one config and SDC
-(`syn/config.mk`, `syn/constraints.sdc`). A unit port meets a register of the
-neighbouring unit on the same clock tree, so its minimum delays are those of
-that register (`DFFHQx4`), and its maximum delays are the board's. Units past
-40,000 cells at full size are laid out at a named smaller size that keeps every
-pipeline stage, except il_obj_sort (43,860 cells) and il_eg_find (40,198 cells
-in its own `make synth`), which went through whole.
+(`syn/config.mk`, `syn/constraints.sdc`). A unit port that is a chip port has
+the board's delays at the clock input, so the unit's clock tree stands between
+the board and its register. A port between units meets a register of the
+neighbouring unit on the same clock tree, so its delays count from the clock
+at one of the unit's registers, its minimum delays are those of that register
+(`DFFHQx4`), and its maximum delays are the board's. Hold is repaired with the
+platform's hold buffers. Units past 40,000 cells at full size are laid out at
+a named smaller size that keeps every pipeline stage, except il_obj_sort and
+il_eg_find, which go through whole. The layouts of the first table below were
+made on commit c0399a0, whose layout sources are those of the present
+commit. Each ran to global routing on 3 cores and was routed on 6, one
+detailed routing at a time (`PNR_STAGE=grt`, then `PNR_RESUME=1`), and
+il_out_fmt and il_mon shared the machine with `make ci`.
 Slack is in ps, at the WC and BC corners.
+
+| Unit | Size | Cells | Die (µm) | Utilization | Nets routed | DRC | Setup WC / BC | Hold WC / BC | Run time | Memory, cores |
+|---|---|---|---|---|---|---|---|---|---|---|
+| il_ctl | full | 19,107 | 90 | 41.9% | 19,096 of 19,096 | 0 | +16.1 / +336.0 | +54.4 / +39.9 | 25 min | 8.1 GB, 3 and 6 |
+| il_esum | full | 21,998 | 156 | 11.1% | 23,538 of 23,538 | 0 | +17.0 / +908.0 | +88.5 / +23.1 | 24 min | 12.6 GB, 3 and 6 |
+| il_ro_buf | `ROWS=6 COLS=6 HALO=1 PIPE_DEPTH=512 DERAND_EVENTS=16`, 11 SRAM macros | 38,893 | 240 | 63.0% | 39,553 of 39,553 | 0 | +62.0 / +888.3 | +58.8 / +4.3 | 63 min | 18.9 GB, 3 and 6 |
+| il_out_fmt | full, density 0.45 | 25,454 | 154 | 18.6% | 26,207 of 26,207 | 0 | +331.2 / +1,078.8 | +50.8 / +37.4 | 48 min | 11.2 GB, 3 and 6 |
+| il_jet_find | full | 32,986 | 161 | 18.8% | 34,262 of 34,262 | 0 | +44.0 / +853.6 | +81.7 / +15.4 | 29 min | 14.6 GB, 3 and 6 |
+| il_obj_sort | full | 44,554 | 125 | 39.9% | 44,971 of 44,971 | 0 | +210.6 / +1,002.3 | +86.5 / +28.8 | 37 min | 14.2 GB, 3 and 6 |
+| il_lnk_rx | `ROWS=6 COLS=6` | 15,658 | 172 | 8.9% | 16,277 of 16,277 | 0 | +122.2 / +368.6 | +82.3 / +29.9 | 27 min | 12.8 GB, 3 and 6 |
+| il_mon | `ROWS=6 COLS=6 HALO=2 PLANES=2`, 4 SRAM macros, density 0.35 | 26,272 | 191 | 13.9% | 27,030 of 27,030 | 0 | +286.1 / +990.9 | +94.0 / +24.9 | 49 min | 13.4 GB, 3 and 6 |
+
+The units below have not been laid out with the present constraints. Their
+layouts were taken at 2780 ps with every port counted from the clock at one of
+the unit's registers, on the commits given.
 
 | Unit | Size | Cells | Die (µm) | Utilization | Nets routed | DRC | Setup WC / BC | Hold WC / BC | Run time | Memory, cores | Sources |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| il_ctl | full | 24,876 | 88 | 46.6% | 24,864 of 24,864 | 0 | +221.6 / +411.9 | +62.4 / +39.1 | 27 min | 7.9 GB, 3 | 781d9e6 |
-| il_esum | full | 22,364 | 153 | 11.6% | 23,904 of 23,904 | 0 | +24.3 / +901.1 | +89.7 / +16.5 | 23 min | 12.8 GB, 2 and 4 | f866d92 |
-| il_ro_buf | `ROWS=6 COLS=6 HALO=1 PIPE_DEPTH=512 DERAND_EVENTS=16`, 11 SRAM macros | 41,551 | 240 | 63.3% | 42,210 of 42,210 | 0 | +162.1 / +919.5 | +49.5 / +14.3 | 58 min | 18.6 GB, 2 and 4 | 47771ec |
-| il_out_fmt | full | 26,344 | 151 | 19.2% | 27,065 of 27,065 | 0 | +400.0 / +1,045.2 | +56.3 / +41.7 | 27 min | 10.1 GB, 3 | a1db88a |
-| il_jet_find | full | 21,077 | 156 | 13.0% | 22,042 of 22,042 | 0 | +310.4 / +1,008.2 | +88.1 / +46.5 | 18 min | 10.0 GB, 3 | 026782e |
 | il_eg_find | full, density 0.35 | 48,104 | 157 | 26.7% | 48,994 of 48,994 | 0 | +223.2 / +988.2 | +38.2 / +1.2 | 46 min | 16.8 GB, 2 and 3 | 999786f, detailed routing resumed on 5559c46 |
-| il_obj_sort | full | 44,800 | 123 | 40.4% | 45,152 of 45,152 | 0 | +255.7 / +1,038.8 | +89.8 / +34.6 | 39 min | 13.3 GB, 2 and 3 | 47771ec |
-| il_lnk_rx | `ROWS=6 COLS=6` | 16,070 | 169 | 9.1% | 16,685 of 16,685 | 0 | +155.1 / +387.1 | +60.6 / +12.3 | 23 min, global routing stopped once and resumed | 11.5 GB, 2 and 4 | 8edc749 |
-| il_mon | `ROWS=6 COLS=6 HALO=2 PLANES=2`, 4 SRAM macros, density 0.35 | 26,985 | 189 | 14.2% | 27,749 of 27,749 | 0 | +323.8 / +1,021.7 | +102.9 / +27.9 | 32 min | 12.7 GB, 2 and 4 | f866d92 |
 | il_twr_cal | `ROWS=4 COLS=4 HALO=1`, 39,302 cells in `make synth` | 41,195 | 190 | 13.9% | 42,012 of 42,012 | 0 | +108.4 / +917.1 | +68.2 / +43.2 | 27 min | 18.6 GB, 2 and 4 | 14ead6d, detailed routing resumed on f866d92 |
 
-il_ctl passed with its 2,655 configuration outputs, each of which needs a hold
-buffer or more at its port, so 12,000 hold buffers were added after the clock
-tree. il_lnk_rx, il_mon and il_ro_buf are laid out at the reduced build's rows
-and columns, il_ro_buf with a halo of one tower so that its arrays reach the
-SRAM macros. il_twr_cal has 58,094 cells at the reduced build's size and is
-laid out at four rows, the fewest that keep a halo, with all 12 towers'
-stages, multipliers and class coders.
+il_ctl passed with its 2,655 configuration outputs and its APB4 fields that
+pass from the board to il_mon and il_ro_buf, each of which needs hold buffers
+at its port, so 5,827 hold buffers were added after the clock tree. il_lnk_rx,
+il_mon and il_ro_buf are laid out at the reduced build's rows and columns,
+il_ro_buf with a halo of one tower so that its arrays reach the SRAM macros.
+il_twr_cal has 55,661 cells at the reduced build's size (`make synth
+BLOCK=reduced`) and is laid out at four rows, the fewest that keep a halo,
+with all 12 towers' stages, multipliers and class coders.
 
 ## Known issues
 
@@ -179,14 +196,12 @@ untested or weak, with its reason. Failing tests are listed in
   reorder the jets after they are selected, and sorting after the estimate
   does not fit the 54 cycles. Such a jet carries the excluded flag (bit 26 of
   its word), and the specification (Pile-up subtraction) states the effect.
-- The sign-off runs have not been made on the pile-up subtraction RTL. `make
-  power`, `make gate`, `make formal` at full depth, `make readout-full`, the
-  two-core CI and the layouts of the changed units (il_jet_find, il_obj_sort,
-  il_out_fmt, il_ctl and il_twr_cal) are those of release 1.0 in Measured
-  results. Only `make synth` of the full and reduced builds and of the changed
-  units alone has been run on the new RTL (Measured results and
-  `syn/README.rst`). The three `ctl_commit` proof tasks of
-  the pile-up settings have run at their CI depth only.
+- Not every sign-off run has been made on the pile-up subtraction RTL. `make
+  power`, `make gate`, `make formal` at full depth, `make readout-full` and
+  the two-core CI are those of release 1.0 in Measured results, on the
+  netlist or commit 7c7050a, whose synthesis was timed at 2780 ps. The three
+  `ctl_commit` proof tasks of the pile-up settings have run at their CI depth
+  only.
 - The pile-up estimator of il_jet_find forms the super-tower sums of the whole
   grid, and its held towers, apart from those of the jet window, which keeps
   only the core and one halo ring. This duplicates the adders of the kept rows
@@ -197,34 +212,49 @@ untested or weak, with its reason. Failing tests are listed in
   No assertion requires an estimate at every pair, because the unit testbench
   also runs crossings without one. In the chip il_jet_find sends one estimate
   for every crossing.
-- The CI of commit cc14340 on 8 cores took 1,708 s against the 30-minute
-  target and 13,099 s of processor time, against 406 s and 2,919 s for commit
-  7c7050a, although the suite grew only by 21 tests, 3 proof tasks and 5
-  mutants. In the same run lint took 331 s of wall time for 72 s of processor
-  time, and unchanged proofs took several times their earlier processor time,
-  so most of the growth is taken to come from the machine under full load
-  rather than from the new tests. This was not measured apart.
+- The CI of the pile-up subtraction RTL has not been timed alone. On 8 cores
+  it took 1,708 s and 13,099 s of processor time on commit cc14340 beside
+  other work, and 1,338 s and 7,223 s on commit c372cf1 beside two unit
+  layouts, against 406 s and 2,919 s for commit 7c7050a, although the suite
+  grew only by 21 tests, 3 proof tasks and 5 mutants. Unchanged proofs and
+  lint took several times their earlier processor time, so most of the
+  growth is taken to come from the loaded machine.
 - The CI disk peak was measured once, on commit 83fa841 with 1 proof job and
   2 simulation jobs, and gave 1.25 GiB in the repository (`make ci`). The
   suite has grown since from 55 to 112 top-level tests, runs with more jobs
   have not been measured, and the share of /tmp taken by CI could not be told
   apart from other work.
-- Every unit passes `make pnr BLOCK=il_<unit>` on its present RTL, but the
-  layouts were taken on different commits (see Layout). il_ctl, il_out_fmt
-  and il_jet_find were laid out before `syn/pnr_hold.tcl` held the detailed
-  placement of each repair to the displacement of the placement step and
-  before `syn/pnr_size.tcl` sized a die for its macros, and have not been laid
-  out again with these settings. No layout of the whole chip is made.
-- The detailed routing of a unit takes 7.9 to 18.6 GB (il_twr_cal and
-  il_ro_buf the most), so only one runs at a time on a 24 GB machine.
+- il_eg_find and il_twr_cal have not been laid out with the present
+  constraints, because the layouts run one detailed routing at a time and had
+  not reached them. Their layouts in the table of earlier layouts were timed
+  at 2780 ps with their chip port (`rst`) counted from the clock at one of
+  their own registers, so their hold at `rst` from the board is not checked.
+- No layout of the whole chip is made. A chip port is timed in its unit's
+  layout from the unit's clock input, so the clock distribution above the
+  unit, the wire from the pin to the unit and the skew between units are left
+  out. The chip-level reset net is laid out and timed by no run. `make synth`
+  leaves it +249.3 ps to `pready` and +763.4 ps to the registers, before its
+  wires and without the hold buffers that the layouts put on `rst`. In the
+  routed il_ctl of `make pnr BLOCK=il_ctl` the path from `rst` to `pready`
+  has +50.4 ps at WC, because three hold buffers that the board's minimum
+  delay asks for at the registers sit on `rst` ahead of the branch to
+  `pready`, so the net from the pin to il_ctl may take at most that.
+- A unit layout takes 8.1 to 18.9 GB (il_ro_buf the most), so only one
+  detailed routing runs at a time on a 24 GB machine.
 - il_twr_cal is laid out at four rows, where `make synth` gives 39,302 cells,
   1.7% under the 40,000 up to which a unit is laid out whole, because its
   cells grow by about 3,100 a tower and two rows would leave no halo.
 - The unit port minimums assume at most 20 ps of clock skew between a unit
   register and the register it meets in the neighbouring unit, which no layout
   of the whole chip checks. Hold is repaired with 50 ps to spare on top of
-  them, which took 12,000 hold buffers, 36% more area, on the 2,655
-  configuration outputs of il_ctl.
+  them and of the board's minimums, which took 5,827 hold buffers after the
+  clock tree of il_ctl, for its 2,655 configuration outputs and the APB4
+  fields that pass through it.
+- Hold is repaired with the platform's hold buffers (HB1xp67 to HB4xp67),
+  which its configuration leaves out with the other fractional cells to ease
+  congestion. With BUFx2 alone the repair of il_ctl after the clock tree
+  passed its limit of one new buffer per cell and stopped (RSZ-0060). The
+  layouts of commit c0399a0 route them without a DRC violation.
 - Power meets its limit with little margin. `make power` on the netlist of
   commit 7c7050a gives 39.0% against the 40% limit (17.805 mW over
   45.646 mW). The 42 SRAM macros add 5.41 mW of leakage to both tests, 30% of
@@ -241,10 +271,10 @@ untested or weak, with its reason. Failing tests are listed in
   set mask bit writes its bit.
 - Some flip-flops have no clock gate, because they change in most cycles or
   share their enable with fewer than eight flip-flops, the smallest group that
-  synthesis gates. `make synth` on commit 7c7050a leaves 757 of the 124,792
-  flip-flops ungated, of which 442 are in il_lnk_rx, 95 in il_ro_buf, 65 in
-  il_obj_sort, 52 in il_mon, 33 in il_out_fmt, 29 in il_ctl and 41 in the other
-  four units.
+  synthesis gates. `make synth` on commit 24f0e1d leaves 791 of the 126,416
+  flip-flops ungated, of which 442 are in il_lnk_rx, 95 in il_ro_buf, 67 in
+  il_obj_sort, 52 in il_mon, 47 in il_jet_find, 29 in il_ctl, 25 in il_out_fmt
+  and 34 in the other three units.
 - The input word of a link masked in only one bank still loads at phase 8,
   because the bank of the next slot is not known there. Skipping the word of a
   masked receiver relies on il_ctl never writing the bank of the running
