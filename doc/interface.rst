@@ -1123,8 +1123,8 @@ outside those ranges then completes in the second cycle after the reset, with
 ``pready`` high there, an access to the readout or monitoring range completes
 one to seven wait states later, and a write acts on the reset values.
 ``pslverr`` and ``prdata`` are valid in the cycle in which ``pready`` is high
-and are 0 otherwise, except in the first cycle in which ``rst`` is high, where
-they are undefined. A read returns the value the register holds in the cycle of
+and are 0 otherwise, except in the first cycle of each reset, where they are
+undefined. A read returns the value the register holds in the cycle of
 the completing access phase, except that in the readout and monitoring ranges a
 read completing in the cycle of a change may return the old or the new value.
 ``pprot`` is ignored.
@@ -1534,6 +1534,7 @@ In the reduced build the link registers, ``INJECT_SELECT`` bits and
 ``PATTERN`` words exist for links 0 to ``LINKS`` − 1 (8) only, and the
 addresses of the others are unmapped. ``INJECT_SELECT[1]`` stays mapped and
 reads 0 there, and so do the ``HOT_MAP`` words past the core towers.
+
 ``SPY_DATA`` and ``PATTERN`` are read with at least two wait states (one when
 the read was held through a reset). ``SPY_CTRL`` bit 0 reads 1 while armed, so
 the register reads back as written until the capture ends.

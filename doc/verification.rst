@@ -309,10 +309,10 @@ low check therefore also covers the frames that would follow those cycles,
 for example the blocking accesses made after a restart has drained.
 
 The first cycle of a reset, and every cycle whose outputs follow a sampled
-reset, are not compared. The first cycle is skipped because the Reset section
-can be read as asking either for idle outputs there or for the registered
-state of the cycle before. A reset ends every expected frame still in flight,
-and such a frame is counted as cut by reset.
+reset, are not compared. The first cycle is skipped because the specification
+sets the idle outputs only from the cycle after ``rst`` is sampled high. A
+reset ends every expected frame still in flight, and such a frame is counted
+as cut by reset.
 
 Every object header seen near its due cycle is matched by its crossing number
 against the expected headers of the recent blocks (within 27 cycles), and its
@@ -3486,8 +3486,14 @@ Simulation limits
        on the limit of seven wait states on a monitoring access. No case
        reads ``SPY_DATA`` or ``PATTERN`` held through a reset, for which the
        testbench expects two to seven wait states where the specification
-       allows one. No test writes byte 1 of ``SPY_CTRL`` alone during a
-       capture, and the model stops the generator at such a write.
+       allows one. The model also places a ``PATTERN`` write after two to
+       seven wait states, and ``meet_pattern_hold`` keys it so, where the
+       specification allows one. No test writes byte 1 of ``SPY_CTRL`` alone
+       during a capture, and the model stops the generator at such a write.
+       An access to an unmapped address outside the readout and monitoring
+       ranges is not checked for completion in its first access-phase cycle,
+       because the testbench bounds the wait states of listed registers and
+       of those ranges only.
    * - Counter saturation
      - In simulation a counter reaches 0xFFFFFFFF only for
        ``LINK_CRC_COUNT[0]`` in ``unit/mon`` and ``COMMIT_COUNT`` in
