@@ -421,8 +421,9 @@ Layout
 OpenROAD-flow-scripts on the ASAP7 platform, with the configuration in
 ``syn/config.mk`` and the constraints in ``syn/constraints.sdc`` for every
 block. The whole design is too large for one layout run on this machine, so
-each unit is laid out on its own, and a unit of more than 40,000 cells in
-``make synth`` is laid out at a smaller size.
+each unit is laid out on its own. A unit well above 40,000 cells in ``make
+synth`` is laid out at a smaller size, while il_eg_find and il_obj_sort, just
+above it, are laid out whole.
 
 Every block is laid out from the netlist of ``make synth BLOCK=<block>`` at its
 layout size, which the flow takes as it is (``SYNTH_NETLIST_FILES``). The
@@ -477,11 +478,8 @@ most memory, can be run one after the other.
 A block passes when every signal net is routed, the router reports no DRC
 violation, and neither setup nor hold slack is negative at the slow (WC) or
 the fast (BC) corner at 2777 ps. The flow repairs hold after the clock tree
-and again after global routing, with both corners loaded. In a unit's layout
-a port of the chip has the board's delays at the clock input. The delays of a
-port between units count from the clock at one of the unit's registers,
-because the other end is a register on the same clock tree, and their minimums
-are those of a neighbouring flip-flop. The flow, the checks and the figures are described in
+and again after global routing, with both corners loaded. The port delays of
+a unit, the flow, the checks and the figures are described in
 ``syn/README.rst``.
 
 Continuous integration

@@ -37,14 +37,14 @@ formal_params() {
   return 0
 }
 
-# Units above 40,000 cells are laid out smaller. At the reduced geometry a
-# pipeline bank of il_ro_buf holds 256 x 16 bits, exactly 4,096, and would stay
-# in flip-flops. A halo of one tower gives it 16 core towers and 64-bit rows,
-# so that its pipeline and derandomizer arrays are placed as SRAM macros.
-# il_twr_cal has 58,094 cells at the reduced geometry, about 3,100 a tower.
-# Four rows and columns with a halo of one give 39,302, with every tower stage,
-# multiplier and class coder in place. Rows come in link pairs, and two rows
-# would leave no halo. Columns add no towers, so the grid is kept square.
+# Units well above 40,000 cells are laid out smaller. At the reduced geometry
+# a pipeline bank of il_ro_buf holds 256 x 16 bits, exactly 4,096, and would
+# stay in flip-flops. A halo of one tower gives it 16 core towers and 64-bit
+# rows, so that its pipeline and derandomizer arrays are placed as SRAM macros.
+# il_twr_cal takes about 3,100 cells a tower and is laid out at four rows and
+# columns with a halo of one, with every tower stage, multiplier and class
+# coder in place. Rows come in link pairs, and two rows would leave no halo.
+# Columns add no towers, so the grid is kept square.
 case "$block" in
   il_lnk_rx) size=$(formal_params ROWS COLS) ;;
   il_twr_cal) size="ROWS=4 COLS=4 HALO=1" ;;

@@ -1,6 +1,7 @@
 # The flow's repair_timing stops after adding 20% of the design in buffers.
-# Every unit output must hold for 59 ps after the clock at its reference
-# register, and 50 ps more in the repair, so a unit whose outputs come
+# A unit output to another unit must hold for 59 ps after the clock at its
+# reference register, a chip output for 100 ps after the clock input, and the
+# repair adds 50 ps to each, so a unit whose outputs come
 # straight from flip-flops (il_ctl) needs a hold buffer on each, more than
 # that limit, and the limit is raised for the repairs after clock tree
 # synthesis and global routing.

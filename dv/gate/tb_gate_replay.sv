@@ -1,9 +1,9 @@
-`timescale 1ns / 1ps
+`timescale 1ns / 100fs
 
 module tb_gate_replay;
   import il_pkg::*;
 
-  localparam realtime HALF_PERIOD = 1.39;
+  localparam realtime HALF_PERIOD = 1.3885;
   localparam realtime INPUT_DELAY = 0.5;
   localparam int unsigned OUTPUTS = 11;
   localparam int unsigned REPORT_LIMIT = 10;

@@ -1,10 +1,10 @@
-`timescale 1ns / 1ps
+`timescale 1ns / 100fs
 
 module tb_power_replay;
   import il_pkg::*;
 
   // the chip clock, so that the trace gives toggle rates per second
-  localparam realtime HALF_PERIOD = 1.39;
+  localparam realtime HALF_PERIOD = 1.3885;
   localparam realtime INPUT_DELAY = 0.5;
   localparam int unsigned CYCLES_PER_CROSSING = 9;
 
