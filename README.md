@@ -14,9 +14,8 @@ Release 1.0 is the chip without pile-up subtraction. Its sign-off runs
 added since, in il_jet_find, il_obj_sort, il_out_fmt and il_ctl, with the
 masked link flags carried by il_twr_cal. On that RTL the chip ports of each
 unit layout are timed at the board's delays and the clock is 2777 ps. `make
-synth`, the CI and the layouts of 8 of the ten units (Layout) have
-been run again on it. The other sign-off runs of release 1.0 have not (see
-Known issues).
+synth`, the CI and the layouts of all ten units (Layout) have been run again
+on it. The other sign-off runs of release 1.0 have not (see Known issues).
 
 ```
  36 links ─► lnk_rx ─┬─► twr_cal ─┬─► eg_find ──┬─► obj_sort ─► out_fmt ─► 4 object links
@@ -109,7 +108,7 @@ make pnr           # layout of the reduced build or of one unit (BLOCK=il_<unit>
 | netlist from X in Icarus, `smoke` replayed against the RTL, 8-cycle and 1-cycle reset | every control output known after reset, one top-level test passed | passed: 531 of 531 cycles after reset equal to the RTL in both, no unknown control output and no unknown data under its valid | `make gate` | netlist of commit 7c7050a |
 | the same from random start values, seeds 1 and 2 | outputs equal to the RTL in every cycle after reset | passed: 531 of 531 cycles after reset equal to the RTL in each of the four replays, six replays in 501 s | `make gate` | netlist of commit 7c7050a |
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 360 MHz (2777 ps), no `check_setup` problem | passed: 728,813 cells, 212,339 µm² with 42 SRAM macros, worst setup slack +249.3 ps (`rst` to `pready`), +763.4 ps from `rst` to a register, +612.9 ps in the worst unit (il_out_fmt), no `check_setup` problem, 4,627 clock gates with 125,625 of 126,416 flip-flops behind one, every array above 4,096 bits in a macro, 1,413 s of Yosys | `make synth` | commit 24f0e1d |
-| layout of every unit from its `make synth` netlist, ASAP7, WC and BC corners, 2777 ps, chip ports at the board's delays | every net routed, no router DRC violation, no negative setup or hold slack | 8 of 10 units laid out and passed (il_ctl, il_esum, il_ro_buf, il_out_fmt, il_jet_find, il_obj_sort, il_lnk_rx, il_mon), the other 2 not laid out with these constraints, see Layout below | `make pnr BLOCK=il_<unit>` | commit c0399a0 |
+| layout of every unit from its `make synth` netlist, ASAP7, WC and BC corners, 2777 ps, chip ports at the board's delays | every net routed, no router DRC violation, no negative setup or hold slack | all ten units passed, see Layout below | `make pnr BLOCK=il_<unit>` | commit c0399a0 |
 | proofs at their full depths (`FORMAL_DEPTH=full`) | every task passes at its stated depth | 27 of 27 passed, two at once, 762 s wall, 1,499 s of processor time | `make formal` | commit 7c7050a |
 | reduced-build synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack, no `check_setup` problem | passed: 178,167 cells, 27,875.9 µm² with 4 SRAM macros, worst setup slack +241.9 ps (`rst` to `pready`), +592.1 ps in the worst unit (il_out_fmt), no `check_setup` problem, 305 s of Yosys | `make synth BLOCK=reduced` | commit 24f0e1d |
 
@@ -130,29 +129,24 @@ slack of a unit includes the paths from `rst` to its registers.
 | il_mon | 113,647 | 17,656 | 19,303 | 1,588 | 19,251 | +763.4 |
 | il_ctl | 9,967 | 2,114 | 4,250 | 84 | 4,221 | +922.5 |
 
-The il_ro_buf area contains its 38 SRAM macros and the il_mon area its 4. The
-worst path to an output is `rst` to `pready` with +249.3 ps, which is the time
-left for the chip-level reset net from the pin to il_ctl. The worst of il_mon
-is `rst` to a register, with +763.4 ps left for that net.
+The il_ro_buf area contains its 38 SRAM macros and the il_mon area its 4.
 
 ### Layout
 
 Each unit is laid out alone by `make pnr BLOCK=il_<unit>` from the netlist of
 its own `make synth` at the size given, with one config and SDC
 (`syn/config.mk`, `syn/constraints.sdc`). A unit port that is a chip port has
-the board's delays at the clock input, so the unit's clock tree stands between
-the board and its register. A port between units meets a register of the
-neighbouring unit on the same clock tree, so its delays count from the clock
-at one of the unit's registers, its minimum delays are those of that register
-(`DFFHQx4`), and its maximum delays are the board's. Hold is repaired with the
-platform's hold buffers. Units past 40,000 cells at full size are laid out at
-a named smaller size that keeps every pipeline stage, except il_obj_sort and
-il_eg_find, which go through whole. The layouts of the first table below were
-made on commit c0399a0, whose layout sources are those of the present
-commit. Each ran to global routing on 3 cores and was routed on 6, one
-detailed routing at a time (`PNR_STAGE=grt`, then `PNR_RESUME=1`), and
-il_out_fmt and il_mon shared the machine with `make ci`.
-Slack is in ps, at the WC and BC corners.
+the board's delays at the clock input, and a port between units has its
+delays at the clock of one of the unit's registers (`syn/README.rst`, Timing
+constraints). Hold is repaired with the platform's hold buffers. Units well
+above 40,000 cells at full size are laid out at a named smaller size that
+keeps every pipeline stage, while il_obj_sort and il_eg_find go through
+whole. Every layout below was made on commit c0399a0, whose layout sources
+differ from those of the present commit in comments only. il_eg_find ran
+whole on 5 cores. The others ran to global routing on 3 cores and were routed
+on 6, one detailed routing at a time (`PNR_STAGE=grt`, then `PNR_RESUME=1`),
+and il_out_fmt and il_mon shared the machine with `make ci`. Slack is in ps,
+at the WC and BC corners.
 
 | Unit | Size | Cells | Die (µm) | Utilization | Nets routed | DRC | Setup WC / BC | Hold WC / BC | Run time | Memory, cores |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -164,15 +158,8 @@ Slack is in ps, at the WC and BC corners.
 | il_obj_sort | full | 44,554 | 125 | 39.9% | 44,971 of 44,971 | 0 | +210.6 / +1,002.3 | +86.5 / +28.8 | 37 min | 14.2 GB, 3 and 6 |
 | il_lnk_rx | `ROWS=6 COLS=6` | 15,658 | 172 | 8.9% | 16,277 of 16,277 | 0 | +122.2 / +368.6 | +82.3 / +29.9 | 27 min | 12.8 GB, 3 and 6 |
 | il_mon | `ROWS=6 COLS=6 HALO=2 PLANES=2`, 4 SRAM macros, density 0.35 | 26,272 | 191 | 13.9% | 27,030 of 27,030 | 0 | +286.1 / +990.9 | +94.0 / +24.9 | 49 min | 13.4 GB, 3 and 6 |
-
-The units below have not been laid out with the present constraints. Their
-layouts were taken at 2780 ps with every port counted from the clock at one of
-the unit's registers, on the commits given.
-
-| Unit | Size | Cells | Die (µm) | Utilization | Nets routed | DRC | Setup WC / BC | Hold WC / BC | Run time | Memory, cores | Sources |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| il_eg_find | full, density 0.35 | 48,104 | 157 | 26.7% | 48,994 of 48,994 | 0 | +223.2 / +988.2 | +38.2 / +1.2 | 46 min | 16.8 GB, 2 and 3 | 999786f, detailed routing resumed on 5559c46 |
-| il_twr_cal | `ROWS=4 COLS=4 HALO=1`, 39,302 cells in `make synth` | 41,195 | 190 | 13.9% | 42,012 of 42,012 | 0 | +108.4 / +917.1 | +68.2 / +43.2 | 27 min | 18.6 GB, 2 and 4 | 14ead6d, detailed routing resumed on f866d92 |
+| il_eg_find | full, density 0.35 | 43,768 | 160 | 24.8% | 44,663 of 44,663 | 0 | +217.6 / +989.6 | +42.4 / +9.1 | 38 min | 17.3 GB, 5 |
+| il_twr_cal | `ROWS=4 COLS=4 HALO=1` | 40,589 | 194 | 13.5% | 41,403 of 41,403 | 0 | +160.9 / +942.6 | +61.9 / +40.8 | 33 min | 19.9 GB, 3 and 6 |
 
 il_ctl passed with its 2,655 configuration outputs and its APB4 fields that
 pass from the board to il_mon and il_ro_buf, each of which needs hold buffers
@@ -180,8 +167,8 @@ at its port, so 5,827 hold buffers were added after the clock tree. il_lnk_rx,
 il_mon and il_ro_buf are laid out at the reduced build's rows and columns,
 il_ro_buf with a halo of one tower so that its arrays reach the SRAM macros.
 il_twr_cal has 55,661 cells at the reduced build's size (`make synth
-BLOCK=reduced`) and is laid out at four rows, the fewest that keep a halo,
-with all 12 towers' stages, multipliers and class coders.
+BLOCK=reduced`, commit 24f0e1d) and is laid out at four rows, the fewest that
+keep a halo, with all 12 towers' stages, multipliers and class coders.
 
 ## Known issues
 
@@ -199,14 +186,16 @@ untested or weak, with its reason. Failing tests are listed in
 - Not every sign-off run has been made on the pile-up subtraction RTL. `make
   power`, `make gate`, `make formal` at full depth, `make readout-full` and
   the two-core CI are those of release 1.0 in Measured results, on the
-  netlist or commit 7c7050a, whose synthesis was timed at 2780 ps. The three
+  netlist or commit 7c7050a, whose synthesis was timed and whose netlist was
+  replayed at 2780 ps. The three
   `ctl_commit` proof tasks of the pile-up settings have run at their CI depth
   only.
 - The pile-up estimator of il_jet_find forms the super-tower sums of the whole
   grid, and its held towers, apart from those of the jet window, which keeps
   only the core and one halo ring. This duplicates the adders of the kept rows
-  and is most of the growth of il_jet_find from 19,857 to 30,658 cells (`make
-  synth BLOCK=il_jet_find`). Sharing them was not tried.
+  and is most of the growth of il_jet_find from 19,857 cells (`make synth`,
+  commit 7c7050a) to 29,793 (`make synth`, commit 24f0e1d). Sharing them was
+  not tried.
 - il_obj_sort matches a pile-up estimate to its crossing by slot index alone,
   and a crossing whose estimate is missing is reported without subtraction.
   No assertion requires an estimate at every pair, because the unit testbench
@@ -224,26 +213,23 @@ untested or weak, with its reason. Failing tests are listed in
   suite has grown since from 55 to 112 top-level tests, runs with more jobs
   have not been measured, and the share of /tmp taken by CI could not be told
   apart from other work.
-- il_eg_find and il_twr_cal have not been laid out with the present
-  constraints, because the layouts run one detailed routing at a time and had
-  not reached them. Their layouts in the table of earlier layouts were timed
-  at 2780 ps with their chip port (`rst`) counted from the clock at one of
-  their own registers, so their hold at `rst` from the board is not checked.
 - No layout of the whole chip is made. A chip port is timed in its unit's
   layout from the unit's clock input, so the clock distribution above the
   unit, the wire from the pin to the unit and the skew between units are left
   out. The chip-level reset net is laid out and timed by no run. `make synth`
   leaves it +249.3 ps to `pready` and +763.4 ps to the registers, before its
   wires and without the hold buffers that the layouts put on `rst`. In the
-  routed il_ctl of `make pnr BLOCK=il_ctl` the path from `rst` to `pready`
+  routed il_ctl of `make pnr BLOCK=il_ctl` (commit c0399a0), timed again with
+  OpenSTA on its final database, the path from `rst` to `pready`
   has +50.4 ps at WC, because three hold buffers that the board's minimum
   delay asks for at the registers sit on `rst` ahead of the branch to
   `pready`, so the net from the pin to il_ctl may take at most that.
-- A unit layout takes 8.1 to 18.9 GB (il_ro_buf the most), so only one
-  detailed routing runs at a time on a 24 GB machine.
-- il_twr_cal is laid out at four rows, where `make synth` gives 39,302 cells,
-  1.7% under the 40,000 up to which a unit is laid out whole, because its
-  cells grow by about 3,100 a tower and two rows would leave no halo.
+- A unit layout takes 8.1 to 19.9 GB (`make pnr`, commit c0399a0), il_twr_cal
+  and il_ro_buf the most, so only one detailed routing runs at a time on a
+  24 GB machine, and il_twr_cal leaves little for anything beside it.
+- il_twr_cal is laid out at four rows, where `make synth BLOCK=il_twr_cal`
+  gives 40,570 cells (commit c0399a0), 1.4% above 40,000, because its cells
+  grow by about 3,100 a tower and two rows would leave no halo.
 - The unit port minimums assume at most 20 ps of clock skew between a unit
   register and the register it meets in the neighbouring unit, which no layout
   of the whole chip checks. Hold is repaired with 50 ps to spare on top of
