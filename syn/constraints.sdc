@@ -47,6 +47,17 @@ foreach {ports names board unit} [list [all_inputs -no_clocks] $board_input_name
   }
 }
 
+if {$top eq "il_l1calo"} {
+  foreach {names ports} [list $board_input_names $board_inputs $board_output_names $board_outputs] {
+    set present [lmap port $ports {regsub {\[.*$} [get_full_name $port] {}}]
+    foreach name $names {
+      if {$name ni $present} {
+        error "board port $name of [info script] is not a port of il_l1calo"
+      }
+    }
+  }
+}
+
 if {[llength $board_inputs] > 0} {
   set_input_delay -clock clk -max $board_max $board_inputs
   set_input_delay -clock clk -min $board_input_min $board_inputs

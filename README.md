@@ -142,7 +142,8 @@ constraints). Hold is repaired with the platform's hold buffers. Units well
 above 40,000 cells at full size are laid out at a named smaller size that
 keeps every pipeline stage, while il_obj_sort and il_eg_find go through
 whole. Every layout below was made on commit c0399a0, whose layout sources
-differ from those of the present commit in comments only. il_eg_find ran
+differ from those of the present commit only in comments and in a check of
+the port lists that applies to `il_l1calo`. il_eg_find ran
 whole on 5 cores. The others ran to global routing on 3 cores and were routed
 on 6, one detailed routing at a time (`PNR_STAGE=grt`, then `PNR_RESUME=1`),
 and il_out_fmt and il_mon shared the machine with `make ci`. Slack is in ps,
