@@ -110,7 +110,7 @@ make pnr           # layout of the reduced build or of one unit (BLOCK=il_<unit>
 | full-size synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack at 360 MHz (2777 ps), no `check_setup` problem | passed: 728,813 cells, 212,339 µm² with 42 SRAM macros, worst setup slack +249.3 ps (`rst` to `pready`), +763.4 ps from `rst` to a register, +612.9 ps in the worst unit (il_out_fmt), no `check_setup` problem, 4,627 clock gates with 125,625 of 126,416 flip-flops behind one, every array above 4,096 bits in a macro, 1,413 s of Yosys | `make synth` | commit 24f0e1d |
 | layout of every unit from its `make synth` netlist, ASAP7, WC and BC corners, 2777 ps, chip ports at the board's delays | every net routed, no router DRC violation, no negative setup or hold slack | all ten units passed, see Layout below | `make pnr BLOCK=il_<unit>` | commit c0399a0 |
 | proofs at their full depths (`FORMAL_DEPTH=full`) | every task passes at its stated depth | 27 of 27 passed, two at once, 762 s wall, 1,499 s of processor time | `make formal` | commit 7c7050a |
-| reduced-build synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack, no `check_setup` problem | passed: 178,167 cells, 27,875.9 µm² with 4 SRAM macros, worst setup slack +241.9 ps (`rst` to `pready`), +592.1 ps in the worst unit (il_out_fmt), no `check_setup` problem, 305 s of Yosys | `make synth BLOCK=reduced` | commit 24f0e1d |
+| reduced-build synthesis, ASAP7 RVT slow corner, before placement | no negative setup slack, no `check_setup` problem | passed: 178,167 cells, 27,875.9 µm² with 4 SRAM macros, worst setup slack +241.9 ps (`rst` to `pready`), +592.1 ps in the worst unit (il_out_fmt), no `check_setup` problem, 223 s of Yosys | `make synth BLOCK=reduced` | commit 0ce8861 |
 
 Per unit, the `make synth` run of commit 24f0e1d gave the figures below. The flip-flops include the
 configuration banks in il_ctl and the link buffers in il_lnk_rx. The worst
