@@ -90,7 +90,7 @@ make pnr           # layout of the reduced build or of one unit (BLOCK=il_<unit>
 | object frames bit-exact with the model, generated physics traffic | 2,000 crossings | 2,001 of 2,001 crossings exact | `make test TESTS=top/physics` | CI run of commit 7c7050a |
 | latency from t(N) to the output header | exactly 54 cycles | 54, minimum and maximum over 2,001 frames | `make test TESTS=top/physics` | CI run of commit 7c7050a |
 | object frames bit-exact with the model, physics traffic on a uniform pile-up background at two levels, subtraction enabled | 2,000 crossings | 2,001 of 2,001 crossings exact, latency 54 and output crossing number input + 6 on all 2,001 frames, Nq 32 to 136, P 36 to 205, 23 crossings on the fallback | `make test TESTS=top/physics_pileup` | CI run of commit cc14340 |
-| the CI of the pile-up subtraction RTL on 8 cores, fresh clone, empty `HOME` | 30 minutes | 1,338 s (22.3 minutes), passed, 160 tests with none failing, 30 proofs at their CI depths, 35 mutants (27 killed, 7 proved equivalent by eqy, M09 waived), coverage 97.8% of lines, 98.5% of branches, 35 of 35 cover points, 7,223 s of processor time, beside two unit layouts | `.ci/run` (`make ci`) | commit c372cf1 |
+| the CI of the pile-up subtraction RTL on 8 cores, fresh clone, empty `HOME` | 30 minutes | 855 s (14.3 minutes), passed, 160 tests with none failing, 30 proofs at their CI depths, 35 mutants (27 killed, 7 proved equivalent by eqy, M09 waived), coverage 97.8% of lines, 98.5% of branches, 35 of 35 cover points, 5,767 s of processor time, beside OpenSTA runs on two routed units | `.ci/run` (`make ci`) | commit 0a5a510 |
 | output crossing number | input + 6 mod 4096 | 2,001 of 2,001 in physics, 4,167 of 4,167 across the 4095 to 0 wrap | `make test TESTS="top/physics top/wrap"` | CI run of commit 7c7050a |
 | readout at one Poisson accept per 40 crossings, at least three apart, W 1 to 3, physics occupancy, random backpressure | 100,000 crossings, no record lost or duplicated, every record as the model | 2,498 of 2,498 events and 4,763 records exact, none lost, duplicated or dropped, 100,001 object frames exact | `make readout-full` | commit 7c7050a |
 | throttle in that run | under 1% of crossings | 0 of 100,007 slots (0.000%) | `make readout-full` | commit 7c7050a |
@@ -203,12 +203,10 @@ untested or weak, with its reason. Failing tests are listed in
   also runs crossings without one. In the chip il_jet_find sends one estimate
   for every crossing.
 - The CI of the pile-up subtraction RTL has not been timed alone. On 8 cores
-  it took 1,708 s and 13,099 s of processor time on commit cc14340 beside
-  other work, and 1,338 s and 7,223 s on commit c372cf1 beside two unit
-  layouts, against 406 s and 2,919 s for commit 7c7050a, although the suite
-  grew only by 21 tests, 3 proof tasks and 5 mutants. Unchanged proofs and
-  lint took several times their earlier processor time, so most of the
-  growth is taken to come from the loaded machine.
+  it took 855 s and 5,767 s of processor time on commit 0a5a510 beside
+  OpenSTA runs, against 406 s and 2,919 s for commit 7c7050a. The proofs
+  took 852 s of it, and the suite grew by 21 tests, 3 proof tasks and 5
+  mutants.
 - The CI disk peak was measured once, on commit 83fa841 with 1 proof job and
   2 simulation jobs, and gave 1.25 GiB in the repository (`make ci`). The
   suite has grown since from 55 to 112 top-level tests, runs with more jobs
