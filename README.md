@@ -231,7 +231,10 @@ untested or weak, with its reason. Failing tests are listed in
   grow by about 3,100 a tower and two rows would leave no halo.
 - The unit port minimums assume at most 20 ps of clock skew between a unit
   register and the register it meets in the neighbouring unit, which no layout
-  of the whole chip checks. Hold is repaired with 50 ps to spare on top of
+  of the whole chip checks. The delays of a port between units count from the
+  clock pin of the unit's first register by name, which may sit behind a clock
+  gate, and no run reports how far its clock arrival is from that of the
+  registers at the unit's ports. Hold is repaired with 50 ps to spare on top of
   them and of the board's minimums, which took 5,827 hold buffers after the
   clock tree of il_ctl, for its 2,655 configuration outputs and the APB4
   fields that pass through it.
