@@ -233,8 +233,13 @@ untested or weak, with its reason. Failing tests are listed in
   register and the register it meets in the neighbouring unit, which no layout
   of the whole chip checks. The delays of a port between units count from the
   clock pin of the unit's first register by name, which may sit behind a clock
-  gate, and no run reports how far its clock arrival is from that of the
-  registers at the unit's ports. Hold is repaired with 50 ps to spare on top of
+  gate or behind delay buffers of the clock tree, and no run of the flow
+  reports how far its clock arrival is from that of the registers at the
+  unit's ports. In the routed il_eg_find (`make pnr BLOCK=il_eg_find`, commit
+  c0399a0), timed again with OpenSTA on its final database, that register
+  (`_68993_`) is clocked at 245 ps at BC, 39 ps after the register that drives
+  `region.cluster_et[1]`, whose hold slack of +9.1 ps is the unit's worst, so
+  a neighbouring register clocked earlier than `_68993_` leaves less. Hold is repaired with 50 ps to spare on top of
   them and of the board's minimums, which took 5,827 hold buffers after the
   clock tree of il_ctl, for its 2,655 configuration outputs and the APB4
   fields that pass through it.
