@@ -239,7 +239,8 @@ untested or weak, with its reason. Failing tests are listed in
   c0399a0), timed again with OpenSTA on its final database, that register
   (`_68993_`) is clocked at 245 ps at BC, 39 ps after the register that drives
   `region.cluster_et[1]`, whose hold slack of +9.1 ps is the unit's worst, so
-  a neighbouring register clocked earlier than `_68993_` leaves less. Hold is repaired with 50 ps to spare on top of
+  a neighbouring register clocked more than 20 ps after `_68993_` leaves
+  less. Hold is repaired with 50 ps to spare on top of
   them and of the board's minimums, which took 5,827 hold buffers after the
   clock tree of il_ctl, for its 2,655 configuration outputs and the APB4
   fields that pass through it.
