@@ -231,19 +231,20 @@ untested or weak, with its reason. Failing tests are listed in
   grow by about 3,100 a tower and two rows would leave no halo.
 - The unit port minimums assume at most 20 ps of clock skew between a unit
   register and the register it meets in the neighbouring unit, which no layout
-  of the whole chip checks. The delays of a port between units count from the
-  clock pin of the unit's first register by name, which may sit behind a clock
-  gate or behind delay buffers of the clock tree, and no run of the flow
-  reports how far its clock arrival is from that of the registers at the
-  unit's ports. In the routed il_eg_find (`make pnr BLOCK=il_eg_find`, commit
-  c0399a0), timed again with OpenSTA on its final database, that register
-  (`_68993_`) is clocked at 245 ps at BC, 39 ps after the register that drives
-  `region.cluster_et[1]`, whose hold slack of +9.1 ps is the unit's worst, so
-  a neighbouring register clocked more than 20 ps after `_68993_` leaves
-  less. Hold is repaired with 50 ps to spare on top of
+  of the whole chip checks. Hold is repaired with 50 ps to spare on top of
   them and of the board's minimums, which took 5,827 hold buffers after the
   clock tree of il_ctl, for its 2,655 configuration outputs and the APB4
   fields that pass through it.
+- The delays of a port between units count from the clock pin of the unit's
+  first register by name, which may sit behind a clock gate or behind delay
+  buffers of the clock tree, and no run of the flow reports how far its clock
+  arrival is from that of the registers at the unit's ports. In the routed
+  il_eg_find (`make pnr BLOCK=il_eg_find`, commit c0399a0), timed again with
+  OpenSTA on its final database, that register (`_68993_`) is clocked at
+  245 ps at BC, 39 ps after the register that drives `region.cluster_et[1]`,
+  the output with the unit's worst hold slack (+9.1 ps). A register of the
+  neighbouring unit clocked later than `_68993_` by more than the 20 ps
+  allowed takes that slack away.
 - Hold is repaired with the platform's hold buffers (HB1xp67 to HB4xp67),
   which its configuration leaves out with the other fractional cells to ease
   congestion. With BUFx2 alone the repair of il_ctl after the clock tree
