@@ -1,4 +1,4 @@
-# 360 MHz, nine cycles a crossing, asap7 libraries are in ps and fF
+# 360 MHz is 2777.8 ps, nine cycles a crossing, asap7 libraries are in ps and fF
 create_clock -name clk -period 2777 [get_ports clk]
 
 # The chip sits on a board with sources and sinks clocked by the same clock.
